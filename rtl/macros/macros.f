@@ -1,0 +1,2 @@
+fakeregfile_128x64.sv
+fakeram7_256x32.sv
