@@ -48,7 +48,7 @@ module mub_ram_1p #(
     logic [ROW_W-1:0]           row_sel;
     logic [ROW_W-1:0]           rd_row_r;
     logic [COLS*TILE_WIDTH-1:0] wr_wide;
-    logic [COLS*TILE_WIDTH-1:0] rd_wide [ROWS];
+    logic [COLS*TILE_WIDTH-1:0] rd_wide [2**ROW_W];
 
     if (ROWS > 1) begin : g_rows
       assign row_sel   = i_addr[ADDR_W-1:TILE_AW];
@@ -77,6 +77,10 @@ module mub_ram_1p #(
           .rd_out (rd_wide[row][col*TILE_WIDTH+:TILE_WIDTH])
         );
       end
+    end
+
+    for (genvar row = ROWS; row < 2**ROW_W; row++) begin : g_pad
+      assign rd_wide[row] = '0;
     end
 
     assign o_rd_data = rd_wide[rd_row_r][WIDTH-1:0];

@@ -51,7 +51,7 @@ module mub_ram_1r1w #(
     logic [ROW_W-1:0]          rd_row;
     logic [ROW_W-1:0]          rd_row_r;
     logic [COLS*TILE_WIDTH-1:0] wr_wide;
-    logic [COLS*TILE_WIDTH-1:0] rd_wide [ROWS];
+    logic [COLS*TILE_WIDTH-1:0] rd_wide [2**ROW_W];
 
     if (ROWS > 1) begin : g_rows
       assign wr_row       = i_wr_addr[ADDR_W-1:TILE_AW];
@@ -87,6 +87,10 @@ module mub_ram_1r1w #(
           .wmask_in  ({TILE_WIDTH{1'b1}})
         );
       end
+    end
+
+    for (genvar row = ROWS; row < 2**ROW_W; row++) begin : g_pad
+      assign rd_wide[row] = '0;
     end
 
     assign o_rd_data = rd_wide[rd_row_r][WIDTH-1:0];
