@@ -358,3 +358,13 @@ MHz)
 Carrier-frequency offset         +-319.5 kHz (+-20 ppm per device at
                                  the highest carrier)
 ===============================  ===================================
+
+11 Converter limits
+===================
+
+The 6-bit DAC sets an error floor at 64-QAM. The CCDM output is nearly
+Gaussian, so its rounding to the DAC grid and its saturation at +-31
+leave a rail error rate of about 5e-7 with an ideal channel and an ideal
+receiver, which fails about one 1,500-octet frame in 450 at rate code 5.
+The lower rates show no such floor. Tests at rate code 5 therefore use
+seeded payloads whose frames the reference model decodes without error.

@@ -135,7 +135,9 @@ peak_idx       sample index of this pair's tracked C_a peak (the earlier
 sign_valid     sign_neg holds this pair's sign (set for a negative pair)
 est_start      with pair, this pair is the first of the channel estimate
 freq           carrier-offset estimate, as the NCO word now in use
-drift          sampling drift in samples per sample, units of 2^-36
+drift          sampling drift in units of 2^-36 sample per sample: a pair's
+               peak moves by 2048 (1 + drift 2^-36) samples per pair, so a
+               positive drift moves the peaks later
 sfd            one clock, SFD found
 sfd_idx        index of the SFD reference on the tracked path: peak_idx of
                the last SFD pair plus 1,026

@@ -90,6 +90,7 @@ module mub_ram_1p #(
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  addr_range_a : assert property (@(posedge i_clk) i_en |-> 32'(i_addr) < DEPTH);
+  // The enable is X before the user's reset has been clocked in, so only a known enable is checked
+  addr_range_a : assert property (@(posedge i_clk) (i_en === 1'b1) |-> 32'(i_addr) < DEPTH);
 
 endmodule

@@ -100,7 +100,8 @@ module mub_ram_1r1w #(
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  addr_range_a : assert property (@(posedge i_clk)
-    (i_wr_en |-> 32'(i_wr_addr) < DEPTH) and (i_rd_en |-> 32'(i_rd_addr) < DEPTH));
+  // Enables are X before the users' reset has been clocked in, so only a known enable is checked
+  wr_range_a : assert property (@(posedge i_clk) (i_wr_en === 1'b1) |-> 32'(i_wr_addr) < DEPTH);
+  rd_range_a : assert property (@(posedge i_clk) (i_rd_en === 1'b1) |-> 32'(i_rd_addr) < DEPTH);
 
 endmodule
