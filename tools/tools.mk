@@ -7,7 +7,7 @@ SIM            ?= poppy sim
 SIM_SEED_OPT   ?= --seed
 SIM_TOP_OPT    ?= --top
 SIM_FLAGS      ?= --timescale 1ns/1ps
-SIM_RANDINIT   ?= --two-state=random:$(SEED) --two-state-module
+SIM_RANDINIT   ?= --two-state=random:{seed} --two-state-module
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB           ?= gatesyn lint
