@@ -63,8 +63,8 @@ def run_one(test, seed, build_root, sim_timeout):
         cmd += [os.environ.get("SIM_TOP_OPT", "--top"), test["top"]]
         cmd += [os.environ.get("SIM_SEED_OPT", "--seed"), str(seed)]
         if test.get("randinit"):
-            opt = os.environ.get("SIM_RANDINIT", "").replace("$(SEED)", str(seed))
-            cmd += shlex.split(opt.replace("{seed}", str(seed))) + [test["randinit"]]
+            opt = os.environ.get("SIM_RANDINIT", "").replace("{seed}", str(seed))
+            cmd += shlex.split(opt) + [test["randinit"]]
         cmd += [expand(p, build) for p in test.get("plusargs", [])]
         cmd += [f"+seed={seed}"]
         out.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
@@ -99,7 +99,7 @@ def main():
         print("no tests selected")
         return 1
     runs = [(t, s) for t in tests for s in t.get("seeds", [1])]
-    build_root = Path(args.build)
+    build_root = Path(args.build).resolve()
     known = {f"{t['name']}_s{s}": t.get("known_issue") for t, s in runs}
 
     passed = failed = expected = 0
