@@ -46,7 +46,9 @@ o_rf_tx_en      out    1       RF transmit enable
 o_rf_rx_en      out    1       RF receive enable
 ==============  =====  ======  ================================================
 
-Converter samples are 6-bit two's complement. Lane k of a clock carries
+o_gain sets the amplifier's gain in steps of 1 dB, 0 being the lowest.
+The amplifier settles within 40 ns of a change. Converter samples are
+6-bit two's complement. Lane k of a clock carries
 sample 3 t + k of the stream, so lane 0 is the earliest. A DAC or ADC
 sample on lane k in a clock whose device time is T has the time
 T + 64 k at its port.
@@ -70,7 +72,8 @@ the payload octets, packed from octet 0 of the first beat. Every beat but
 the last has all four i_tx_tkeep bits set. The last beat carries
 i_tx_tlast and a contiguous i_tx_tkeep starting at bit 0. A frame is
 started only when its whole packet is buffered. The buffer holds 2,048
-octets.
+octets. A packet of no octets (no MAC header and an empty payload) is
+written as one beat with i_tx_tlast high and i_tx_tkeep zero.
 
 A packet of more than 1,516 octets is cut on write. The port keeps
 o_tx_tready high and discards the rest of the packet through its last
@@ -102,7 +105,8 @@ Word   Bits      Content
 1      18:16     rate code from the header
 1      19        antenna port
 2      15:0      flags
-2      23:16     link quality, mean LLR magnitude
+2      23:16     link quality, mean LLR magnitude (informative, scale in
+                 the receiver description)
 2      28:24     MAC header length from the header
 3      13:0      payload length from the header
 3      31:16     first-path offset ahead of the peak, 1/64 sample
@@ -126,4 +130,387 @@ Bit    Name                 Set when
 5 Registers
 ===========
 
-The register map is given in section 5 of this document as it is built.
+The host unit holds the register file, the three configuration banks, the
+frame sequencer, the device time and the TX status FIFO. Software reaches
+all of them through the APB4 port. In this section the access clock of a
+write is the clock in which its access phase completes (PSEL, PENABLE and
+PREADY high). A signal "in clock c" is its value between the rising edge
+that starts clock c and the one that ends it, so a register written at the
+end of clock c shows the new value in clock c + 1.
+
+5.1 Register port
+-----------------
+
+Every access completes with no wait state: PREADY is high in the first
+clock of every access phase. PREADY is low while i_rst_n is low and in the
+clock in which it rises, so an access phase in those clocks waits and
+completes in the first clock after reset. PPROT is accepted and ignored.
+PADDR bits 1:0 are ignored.
+
+PSLVERR is set with PREADY in the following cases, and the access then
+changes nothing:
+
+* a read or write of an address that holds no register;
+* a write to a read-only register.
+
+Reads of the write-only registers (CMD, TXS_POP) return zero with no
+error. PSTRB selects the bytes that a write changes. For a command, W1C or
+clearing register, a bit whose byte strobe is low is written as zero. Read
+data is zero whenever PSLVERR is set or no read is in progress.
+
+5.2 Register map
+----------------
+
+The registers are listed in the following table. Access types are RW
+(read and write), RO (read only), WO (write only, reads zero), W1C (write
+one to clear) and WC (any write clears the fields whose byte strobes are
+set).
+
+=======  ====================  ======  ====================================
+Offset   Name                  Access  Content
+=======  ====================  ======  ====================================
+0x000    ID                    RO      block identifier, 0x4D554201
+0x004    CMD                   WO      commands (5.5)
+0x008    STATUS                RO      sequencer and commit state
+0x00C    IRQ_STATUS            W1C     interrupt events (5.8)
+0x010    IRQ_ENABLE            RW      interrupt enables, same bits
+0x014    ERROR                 W1C     sticky error flags (5.8)
+0x018    TIME_LO               RO      device time bits 31:0
+0x01C    TIME_HI               RO      device time bits 39:32 (5.3)
+0x020    TIME_LOAD_LO          RW      time to load, bits 31:0
+0x024    TIME_LOAD_HI          RW      time to load, bits 39:32 in 7:0
+0x028    TX_TIME_LO            RW      delayed start time, bits 31:0
+0x02C    TX_TIME_HI            RW      delayed start time, bits 39:32
+0x030    COMMIT_TIME_LO        RW      timed commit time, bits 31:0
+0x034    COMMIT_TIME_HI        RW      timed commit time, bits 39:32
+0x038    RX_COUNTS             WC      receive counters (5.9)
+0x03C    RX_TS_LO              RO      last RX timestamp, bits 31:0
+0x040    RX_TS_HI              RO      last RX timestamp, upper fields
+0x050    TXS_INFO              RO      TX status record at the head (5.7)
+0x054    TXS_TIME_LO           RO      DAC-port SFD time, bits 31:0
+0x058    TXS_TIME_HI           RO      DAC-port SFD time, bits 39:32
+0x05C    TXS_ANT_TIME_LO       RO      antenna SFD time, bits 31:0
+0x060    TXS_ANT_TIME_HI       RO      antenna SFD time, bits 39:32
+0x064    TXS_POP               WO      any write removes the head record
+0x080    FRAME_CFG             RW      shadow bank, frame format
+0x084    RF_CFG                RW      shadow bank, radio and receive mode
+0x088    ANT_DELAY             RW      shadow bank, antenna delays
+0x08C    LISTEN_TIMEOUT        RW      shadow bank, listen time-out
+0x090    TURNAROUND            RW      shadow bank, turnaround delay
+0x0A0    ACT_FRAME_CFG         RO      active bank, layout of FRAME_CFG
+0x0A4    ACT_RF_CFG            RO      active bank, layout of RF_CFG
+0x0A8    ACT_ANT_DELAY         RO      active bank, layout of ANT_DELAY
+0x0AC    ACT_LISTEN_TIMEOUT    RO      active bank, layout of LISTEN_TIMEOUT
+0x0B0    ACT_TURNAROUND        RO      active bank, layout of TURNAROUND
+0x0C0    DET_THRESHOLD         RW      live detection threshold
+0x0C4    FP_CTRL               RW      live first-path settings
+0x0C8    AGC_CTRL              RW      live AGC settings
+=======  ====================  ======  ====================================
+
+The fields are given in the following table. Bits not listed read zero
+and ignore writes. Reset values are hexadecimal unless marked otherwise.
+
+====================  =======  ================  =========  ==========================================
+Register              Bits     Field             Reset      Meaning
+====================  =======  ================  =========  ==========================================
+CMD                   0        TX_START          0          start a frame now (5.5)
+CMD                   1        TX_START_AT       0          start a frame at TX_TIME (5.6)
+CMD                   2        RX_START          0          start listening
+CMD                   3        RX_STOP           0          stop listening
+CMD                   4        ABORT             0          abort every activity
+CMD                   8        COMMIT            0          commit the shadow bank at a frame boundary
+CMD                   9        COMMIT_AT         0          commit the shadow bank at COMMIT_TIME
+CMD                   16       TIME_LOAD         0          load the device time
+STATUS                2:0      STATE             0          sequencer state (5.5)
+STATUS                3        PKT_READY         0          the transmit path holds a whole packet
+STATUS                4        PENDING           0          a commit is pending
+STATUS                5        TIMED             0          the pending commit is timed
+STATUS                15:8     GEN               0          generation of the active bank
+STATUS                19:16    TXS_COUNT         0          records in the TX status FIFO
+STATUS                20       RF_TX_EN          0          o_rf_tx_en
+STATUS                21       RF_RX_EN          0          o_rf_rx_en
+FRAME_CFG             2:0      RATE              3          rate code of transmitted frames
+FRAME_CFG             8:4      MHR_LEN           0          MAC header octets, 0 to 16
+FRAME_CFG             23:16    N_REP             10         preamble pairs N_rep (16)
+FRAME_CFG             30:24    N_CIR             8          estimate pairs N_cir
+RF_CFG                0        ANT_SEL           0          antenna port
+RF_CFG                12:8     CARRIER_RATIO2    0D         carrier ratio times 2 (6.5)
+RF_CFG                16       RX_CONTINUOUS     0          keep listening after a frame
+RF_CFG                17       RX_REARM          0          listen again after an abort
+RF_CFG                18       TURNAROUND_EN     0          listen after every sent frame
+ANT_DELAY             15:0     ANT_DELAY0        0          antenna delay of port 0, time units
+ANT_DELAY             31:16    ANT_DELAY1        0          antenna delay of port 1, time units
+LISTEN_TIMEOUT        31:0     LISTEN_TIMEOUT    0          listen limit in clocks, 0 for none
+TURNAROUND            23:0     TURNAROUND_DELAY  0          clocks from TX done to listening
+DET_THRESHOLD         15:0     DET_THRESHOLD     0800       detection threshold, unsigned 8.8 (8.0)
+FP_CTRL               7:0      FP_FACTOR         40         first-path threshold over the noise floor, unsigned 4.4 (4.0)
+FP_CTRL               14:8     FP_WINDOW         40         first-path search window in bins (64)
+AGC_CTRL              0        AGC_ENABLE        1          AGC loop on, else GAIN_MANUAL drives o_gain
+AGC_CTRL              15:8     AGC_TARGET        80         target mean power per complex sample, LSB squared (128)
+AGC_CTRL              21:16    AGC_BLANK         20         clocks of settling after a gain step (32)
+AGC_CTRL              29:24    GAIN_MANUAL       20         gain word when the AGC is off (32)
+RX_TS_HI              7:0      TS_HI             0          timestamp bits 39:32
+RX_TS_HI              8        TS_INVALID        0          the timestamp could not be formed
+RX_TS_HI              31:16    FP_OFFSET         0          first-path offset ahead of the peak, 1/64 sample
+====================  =======  ================  =========  ==========================================
+
+DET_THRESHOLD is the detection threshold relative to the mean detection
+metric of noise alone, FP_FACTOR the first-path threshold relative to the
+noise floor of the channel estimate, and AGC_TARGET the mean of
+re^2 + im^2 per ADC sample that the AGC aims at. The live registers reach
+o_live in the clock after the write and may be written at any time.
+
+5.3 Device time
+---------------
+
+The device time starts at zero after reset and advances by 192 every
+clock. Bits 5:0 are always zero. A read of TIME_LO returns the time of its
+access clock and copies bits 39:32 of that time into TIME_HI, so a read of
+TIME_LO then TIME_HI gives one consistent 40-bit value.
+
+A write of CMD.TIME_LOAD in access clock a makes the time of clock a + 1
+equal to TIME_LOAD_HI:TIME_LOAD_LO with bits 5:0 cleared. A delayed start
+or timed commit that is waiting follows the loaded time (5.4, 5.6).
+
+Times are compared modulo 2^40. A time t is at or past a time T when
+(t - T) mod 2^40 is below 2^39.
+
+5.4 Configuration banks and commit
+----------------------------------
+
+Every frame setting (FRAME_CFG, RF_CFG, ANT_DELAY, LISTEN_TIMEOUT,
+TURNAROUND) has a shadow, a pending and an active copy. Software writes
+the shadow bank. The active bank drives o_cfg, together with the 8-bit
+generation, and can be read back at the ACT registers. Its reset value is
+the reset value of the shadow bank, with generation zero.
+
+A write of CMD.COMMIT or CMD.COMMIT_AT in access clock a copies the shadow
+bank into the pending bank at once, with the mode (boundary or timed) and,
+for COMMIT_AT, the value of COMMIT_TIME. A request made while another is
+pending replaces its contents, mode and time. If both bits are written
+together the request is timed.
+
+A pending commit is applied in clock c when every one of these holds:
+
+* it was requested before clock c;
+* it is in boundary mode, or it is timed and due in clock c;
+* no frame is in progress in clock c;
+* acq_evt.acquired is low in clock c;
+* no TX command is accepted in clock c.
+
+Applying copies the pending bank to the active bank and increments the
+generation (modulo 256), so o_cfg shows the new bank from clock c + 1.
+o_cfg changes in no other clock. A boundary commit requested while idle in
+access clock a is therefore seen on o_cfg from clock a + 2. A timed commit
+is due from the clock after the first clock c > a whose device time is at
+or past COMMIT_TIME (bits 5:0 ignored), and stays due once it is due, also
+across a load of the device time.
+
+A transmit frame is in progress from the clock after its TX command is
+accepted until the clock of tx_stat.done. It ends earlier in the clock of
+a refusal by the transmit path (tx_stat.result_valid with a result other
+than TXR_OK), in the clock before tx_cmd.drop for a late start, and in the
+access clock of an abort. A receive frame is in progress from the clock
+after acq_evt.acquired until the clock of acq_evt.released,
+acq_evt.sfd_timeout or rx_evt.hdr_err, or the access clock of an abort or
+of an accepted TX command. A commit that waits for a frame is therefore
+applied in the clock after the event that ends the frame. An acquisition
+in the clock in which a commit would be applied wins, and the commit waits
+for the end of the new frame.
+
+If the receiver is listening in the clock of an application and keeps
+listening, rx_cmd.restart pulses in the next clock, so the search restarts
+under the new bank.
+
+An abort ends the frame in progress, so a boundary commit is applied in the
+clock after the abort's access clock. A timed commit that is not yet due
+stays pending and is applied when due. When the abort and the commit time
+fall in the same clock, the commit is due while the frame is still in
+progress, so it is applied with the abort in the clock after the abort's
+access clock, exactly like a boundary commit.
+
+The host does not check the bank values. Settings outside the limits of
+the air interface specification, section 10, give frames that the receiver
+cannot decode.
+
+5.5 Sequencer
+-------------
+
+The sequencer runs the transmit path or the receive path, never both. Its
+states, shown in STATUS.STATE, are given in the following table.
+
+=====  ==========  ==================================================
+Value  State       Meaning
+=====  ==========  ==================================================
+0      IDLE        no activity
+1      TX_WAIT     a delayed start waits for its start clock
+2      TX_SEND     a frame has been started and is being sent
+3      TURNAROUND  a sent frame waits TURNAROUND_DELAY before listening
+4      LISTEN      the receiver is armed and searching
+5      RX_FRAME    a receive frame is in progress
+6      REARM       one clock between an abort and listening again
+=====  ==========  ==================================================
+
+A write of CMD carries at most one sequencer command. When several of its
+bits 4:0 are set, ABORT is taken first, then TX_START_AT, TX_START,
+RX_START and RX_STOP, and the others are ignored. COMMIT, COMMIT_AT and
+TIME_LOAD act independently of the sequencer bits. The effect of each
+command in each state is given in the following table. "Ignored" sets
+ERROR.CMD_IGNORED and changes nothing.
+
+=============  ==================  ===============  ==============  ============================
+Command        IDLE, REARM         TX_WAIT,         TURNAROUND      LISTEN, RX_FRAME
+                                   TX_SEND
+=============  ==================  ===============  ==============  ============================
+TX_START(_AT)  accepted            ignored          accepted        accepted, receiver aborted
+RX_START       accepted (IDLE),    ignored          accepted        ignored
+               ignored (REARM)
+RX_STOP        goes to IDLE        ignored          goes to IDLE    LISTEN goes to IDLE,
+                                                                    RX_FRAME finishes the frame
+ABORT          accepted            accepted         accepted        accepted
+=============  ==================  ===============  ==============  ============================
+
+A TX_START accepted in access clock a gives tx_cmd.start in clock a + 1
+with tx_cmd.lane zero. If the receiver was listening or receiving (LISTEN,
+RX_FRAME or REARM), rx_cmd.abort pulses in clock a + 1 and rx_cmd.arm is
+low from clock a + 1, so an open receive frame is closed with its abort
+flag. The start keeps its programmed time. This also holds when
+acq_evt.acquired is high in clock a: the TX command wins and the new
+receive frame is aborted.
+
+tx_stat.result_valid must follow every tx_cmd.start and tx_cmd.drop in the
+next clock. A refused start ends the frame with a status record. A started
+frame ends at tx_stat.done. With TURNAROUND_EN set in the active bank, the
+receiver is then armed after TURNAROUND_DELAY clocks: rx_cmd.arm rises in
+clock d + TURNAROUND_DELAY + 1, where d is the clock of tx_stat.done.
+
+RX_START accepted in access clock a raises rx_cmd.arm in clock a + 1. The
+receive mode (RX_CONTINUOUS) is taken from the active bank when RX_START is
+accepted and when listening begins after a turnaround or a re-arm.
+LISTEN_TIMEOUT is taken from the active bank whenever listening begins,
+also after a frame or a false alarm. With a non-zero LISTEN_TIMEOUT of N
+clocks,
+rx_cmd.arm stays high for exactly N clocks if nothing is acquired, then
+the sequencer returns to IDLE and sets IRQ_STATUS.RX_TIMEOUT. An
+acquisition in the last clock wins.
+
+acq_evt.acquired in LISTEN starts a receive frame. In single mode
+(RX_CONTINUOUS clear) rx_cmd.arm falls in the next clock. In continuous
+mode it stays high. The frame ends at acq_evt.released or rx_evt.hdr_err,
+after which the sequencer listens again in continuous mode and returns to
+IDLE in single mode. At acq_evt.sfd_timeout (a false alarm) it listens
+again in both modes. In continuous mode, acq_evt.acquired in the clock of
+the event that ends a frame starts the next receive frame at once. RX_STOP
+during a receive frame clears the continuous mode, so the sequencer returns
+to IDLE when the frame ends.
+
+ABORT in access clock a pulses rx_cmd.abort in clock a + 1. It also pulses
+tx_cmd.abort in clock a + 1 if a started frame has neither reached
+tx_stat.done nor been refused, or tx_cmd.drop if a delayed start is waiting, so the waiting
+frame's packet is discarded. IRQ_STATUS.ABORT is set. The sequencer goes
+to IDLE, or with RX_REARM set in the active bank to REARM in clock a + 1
+and LISTEN from clock a + 2, when rx_cmd.arm rises again.
+
+o_rf_tx_en is high in TX_SEND, which lasts from the clock of tx_cmd.start
+through the clock of tx_stat.done (or of the refusal or the abort).
+o_rf_rx_en is high in LISTEN, RX_FRAME and REARM. o_ant_sel is the
+antenna port of the active bank, which cannot change during a frame.
+
+5.6 Delayed transmit
+--------------------
+
+TX_START_AT sends the frame so that its SFD reference leaves the DAC port
+at TX_TIME with bits 5:0 cleared. N_rep is taken from the active bank in
+the access clock a. For every clock c from a + 1 on, the sequencer
+computes
+
+.. code-block:: text
+
+   D(c) = (TX_TIME[39:6] - 2048 (N_rep + 8) - 3 TX_LATENCY - 3
+           - t(c)[39:6]) mod 2^34
+
+where t(c) is the device time of clock c and TX_LATENCY is the transmit
+path's latency of 12 clocks from tx_cmd.start to the first sample at the
+DAC port (mub_pkg). If D(c) is below 3, tx_cmd.start is given in clock
+c + 1 with tx_cmd.lane equal to D(c). The first sample then leaves in clock c + 1 + TX_LATENCY on that lane, which
+puts the SFD reference exactly at TX_TIME. If D(c) is 2^33 or more, the
+time is already past or inside the pipeline lead: tx_cmd.drop is given in
+clock c + 1 instead, the packet is discarded and a LATE record is written.
+In a clock that loads the device time the sequencer does neither and
+evaluates D again in the next clock. With no load, a start whose clock
+c + 1 would be a + 1 or earlier is late, and the earliest start that is
+sent is in clock a + 2.
+
+5.7 TX status FIFO
+------------------
+
+Every TX command that was accepted writes one record into an 8-record
+FIFO when its frame ends: at tx_stat.done, at a refusal, at the drop of a
+late start (one clock after tx_cmd.drop) and at an abort. A record written
+while the FIFO is full is lost and sets ERROR.TXS_OVERFLOW, unless a pop
+is made in the same clock. TXS_INFO and the time registers show the
+oldest record, and a write to TXS_POP removes it. A pop of an empty FIFO
+does nothing. The record fields are given in the following table.
+
+==================  =======  ==========  ==========================================
+Register            Bits     Field       Meaning
+==================  =======  ==========  ==========================================
+TXS_INFO            0        VALID       the FIFO holds a record
+TXS_INFO            3:1      RESULT      outcome, see below
+TXS_INFO            4        ANT         antenna port of the frame
+TXS_INFO            15:8     GEN         generation of the frame's bank
+TXS_INFO            26:16    OCTETS      packet octets from tx_stat
+TXS_INFO            31:28    COUNT       records in the FIFO
+TXS_TIME_LO/HI      39:0     DAC time    SFD reference at the DAC port
+TXS_ANT_TIME_LO/HI  39:0     ANT time    DAC time plus the port's antenna delay
+==================  =======  ==========  ==========================================
+
+The results are 0 SENT, 1 LATE, 2 NO_PACKET, 3 BAD_LEN and 4 ABORTED. For
+a delayed frame the DAC time equals TX_TIME with bits 5:0 cleared, also
+when the frame is late or aborted. For an immediate frame started in clock
+s it is 64 (t(s)[39:6] + 3 TX_LATENCY + 2048 (N_rep + 8)) mod 2^40, and a
+frame refused by the transmit path reports that value too. The antenna
+time adds ANT_DELAY0 or ANT_DELAY1 of the frame's port modulo 2^40. The
+generation, port and delay are those of the active bank when the command
+was accepted. OCTETS is the octet count that tx_stat gives with the
+result of the start or drop. It is zero for NO_PACKET, 1,516 for a packet
+that was cut on write (BAD_LEN) and zero when the frame was aborted before
+its result. An abort in the clock of tx_stat.done leaves a SENT record.
+
+5.8 Interrupts and errors
+-------------------------
+
+o_irq is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, so
+it rises in the clock after the event or after the enabling write. A
+status bit is set by its event and cleared by writing one to it. An event
+in the clock of the clearing write keeps its bit set. The bits of
+IRQ_STATUS and ERROR are given in the following table.
+
+==========  ===  ==============  =========================================
+Register    Bit  Name            Set when
+==========  ===  ==============  =========================================
+IRQ_STATUS  0    TX_DONE         a SENT record is written
+IRQ_STATUS  1    TX_FAIL         any other record is written
+IRQ_STATUS  2    RX_ACQ          acq_evt.acquired
+IRQ_STATUS  3    RX_SFD          acq_evt.sfd_found
+IRQ_STATUS  4    RX_DONE         rx_evt.frame_done
+IRQ_STATUS  5    RX_HDR_ERR      rx_evt.hdr_err
+IRQ_STATUS  6    RX_TIMEOUT      the listen time-out ended listening
+IRQ_STATUS  7    COMMIT          a commit is applied
+IRQ_STATUS  8    ABORT           an ABORT command is accepted
+IRQ_STATUS  9    ERROR           any ERROR bit is set by its event
+ERROR       0    TXS_OVERFLOW    a TX status record was lost
+ERROR       1    CMD_IGNORED     a sequencer command was ignored
+ERROR       2    RX_DROPPED      rx_evt.dropped
+ERROR       3    RX_CUT          rx_evt.cut
+==========  ===  ==============  =========================================
+
+5.9 Receive status
+------------------
+
+RX_COUNTS holds four saturating 8-bit counters: frames delivered
+(rx_evt.frame_done) in bits 7:0, header errors (rx_evt.hdr_err) in 15:8,
+false alarms (acq_evt.sfd_timeout) in 23:16 and dropped frames
+(rx_evt.dropped) in 31:24. A write clears the counters whose byte strobes
+are set. An event in the clock of the clearing write leaves that counter
+at one. RX_TS_LO and RX_TS_HI hold the last ts of the first-path unit.

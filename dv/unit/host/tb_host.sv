@@ -1,0 +1,1907 @@
+// =============================================================================
+// tb_host.sv : unit testbench of the host
+// =============================================================================
+
+module tb_host;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import mub_pkg::*;
+  import tb_host_pkg::*;
+
+  localparam int WATCHDOG_CLOCKS = 400_000;
+  localparam longint TIME_MOD = 64'd1 << 40;
+  localparam longint SIDX_MOD = 64'd1 << 34;
+  localparam int TX_FRAME_CLOCKS = 40;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic                      psel = 1'b0;
+  logic                      penable = 1'b0;
+  logic                      pwrite = 1'b0;
+  logic         [      11:0] paddr = '0;
+  logic         [      31:0] pwdata = '0;
+  logic         [       3:0] pstrb = '0;
+  logic         [       2:0] pprot = '0;
+  logic         [      31:0] prdata;
+  logic                      pready;
+  logic                      pslverr;
+  logic                      irq;
+  logic         [TIME_W-1:0] dut_time;
+  mub_cfg_s                  cfg;
+  mub_live_s                 live;
+  mub_tx_cmd_s               tx_cmd;
+  mub_tx_stat_s              tx_stat = '0;
+  mub_rx_cmd_s               rx_cmd;
+  mub_acq_evt_s              acq_evt = '0;
+  mub_rx_evt_s               rx_evt = '0;
+  mub_ts_s                   ts = '0;
+  logic                      ant_sel;
+  logic                      rf_tx_en;
+  logic                      rf_rx_en;
+
+  always #1.5 clk = ~clk;
+
+  mub_host u_dut (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_psel    (psel),
+      .i_penable (penable),
+      .i_pwrite  (pwrite),
+      .i_paddr   (paddr),
+      .i_pwdata  (pwdata),
+      .i_pstrb   (pstrb),
+      .i_pprot   (pprot),
+      .o_prdata  (prdata),
+      .o_pready  (pready),
+      .o_pslverr (pslverr),
+      .o_irq     (irq),
+      .o_time    (dut_time),
+      .o_cfg     (cfg),
+      .o_live    (live),
+      .o_tx_cmd  (tx_cmd),
+      .i_tx_stat (tx_stat),
+      .o_rx_cmd  (rx_cmd),
+      .i_acq_evt (acq_evt),
+      .i_rx_evt  (rx_evt),
+      .i_ts      (ts),
+      .o_ant_sel (ant_sel),
+      .o_rf_tx_en(rf_tx_en),
+      .o_rf_rx_en(rf_rx_en)
+  );
+
+  // ===========================================================================
+  // Checking
+  // ===========================================================================
+  int errors = 0;
+  int checks = 0;
+
+  // Clock index: stimulus changes on the falling edge of clock cyc, and the
+  // monitors sample on the rising edge that ends it
+  int cyc = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("check failed at clock %0d: %s", cyc, what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG_CLOCKS) begin
+      $display("TEST FAILED");
+      $fatal(1, "watchdog: %0d clocks", cyc);
+    end
+  end
+
+  task automatic to_clock(input int k);
+    if (k < cyc) check(0, $sformatf("to_clock(%0d) called in clock %0d", k, cyc));
+    while (cyc < k) @(negedge clk);
+  endtask
+
+  task automatic wait_clocks(input int n);
+    to_clock(cyc + n);
+  endtask
+
+  // ===========================================================================
+  // Register port
+  // ===========================================================================
+  // Called on a falling edge in clock k, the access phase is clock k + 2
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int access_clock);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'b0000;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+    end
+    rdata        = prdata;
+    err          = pslverr;
+    access_clock = cyc;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF,
+                    input bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit          err;
+    int          access_clock;
+    apb(1'b1, addr, data, strb, rdata, err, access_clock);
+    check(err == expect_err, $sformatf(
+          "write 0x%03h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+  endtask
+
+  // Write returning its access clock
+  task automatic wr_at(input logic [11:0] addr, input logic [31:0] data, output int access_clock);
+    logic [31:0] rdata;
+    bit          err;
+    apb(1'b1, addr, data, 4'hF, rdata, err, access_clock);
+    check(!err, $sformatf("write 0x%03h: unexpected PSLVERR", addr));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data, input bit expect_err = 1'b0);
+    bit err;
+    int access_clock;
+    apb(1'b0, addr, 32'd0, 4'h0, data, err, access_clock);
+    check(err == expect_err, $sformatf(
+          "read 0x%03h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+    if (expect_err) check(data == 32'd0, $sformatf("read 0x%03h: data with PSLVERR", addr));
+  endtask
+
+  task automatic rd_at(input logic [11:0] addr, output logic [31:0] data, output int access_clock);
+    bit err;
+    apb(1'b0, addr, 32'd0, 4'h0, data, err, access_clock);
+    check(!err, $sformatf("read 0x%03h: unexpected PSLVERR", addr));
+  endtask
+
+  task automatic rd_check(input logic [11:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check(data == expected, $sformatf(
+          "%s (0x%03h): read 0x%08h, expected 0x%08h", what, addr, data, expected));
+  endtask
+
+  task automatic rd_field(input logic [11:0] addr, input int lsb, input int width,
+                          output logic [31:0] value);
+    logic [31:0] data;
+    rd(addr, data);
+    value = (data >> lsb) & ((32'd1 << width) - 1);
+  endtask
+
+  task automatic read_state(output int state);
+    logic [31:0] value;
+    rd_field(A_STATUS, 0, 3, value);
+    state = int'(value);
+  endtask
+
+  // ===========================================================================
+  // Reference time model
+  // ===========================================================================
+  longint exp_time = 0;
+  logic [31:0] mirror_load_lo = '0;
+  logic [31:0] mirror_load_hi = '0;
+
+  function automatic logic [31:0] strobed(input logic [31:0] old_value, input logic [31:0] value,
+                                          input logic [3:0] strb);
+    logic [31:0] mask;
+    mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    return (old_value & ~mask) | (value & mask);
+  endfunction
+
+  wire apb_write_done = psel && penable && pready && pwrite && !pslverr;
+
+  bit  time_valid = 1'b0;
+
+  always @(posedge clk) begin
+    if (time_valid)
+      check(dut_time == exp_time[TIME_W-1:0], $sformatf(
+            "device time 0x%010h, expected 0x%010h", dut_time, exp_time));
+    if (!rst_n) begin
+      time_valid     = 1'b1;
+      exp_time       = 0;
+      mirror_load_lo = '0;
+      mirror_load_hi = '0;
+    end else if (apb_write_done && paddr[11:2] == A_CMD[11:2] && pwdata[16] && pstrb[2]) begin
+      exp_time = {mirror_load_hi[7:0], mirror_load_lo} & 40'hFF_FFFF_FFC0;
+    end else begin
+      exp_time = (exp_time + 192) % TIME_MOD;
+    end
+    if (rst_n && apb_write_done && paddr[11:2] == A_TIME_LOAD_LO[11:2])
+      mirror_load_lo = strobed(mirror_load_lo, pwdata, pstrb);
+    if (rst_n && apb_write_done && paddr[11:2] == A_TIME_LOAD_HI[11:2])
+      mirror_load_hi = strobed(mirror_load_hi, pwdata, pstrb) & 32'hFF;
+  end
+
+  // Device time of clock k, for k at or after the current clock with no load between
+  function automatic longint time_of(input int k);
+    return ((exp_time + 192 * longint'(k - cyc)) % TIME_MOD + TIME_MOD) % TIME_MOD;
+  endfunction
+
+  // ===========================================================================
+  // Output monitors
+  // ===========================================================================
+  int       start_clocks     [$];
+  int       start_lanes      [$];
+  int       drop_clocks      [$];
+  int       tx_abort_clocks  [$];
+  int       rx_abort_clocks  [$];
+  int       restart_clocks   [$];
+  int       arm_rise_clocks  [$];
+  int       arm_fall_clocks  [$];
+  int       cfg_change_clocks[$];
+  mub_cfg_s prev_cfg;
+  logic     prev_arm = 1'b0;
+
+  always @(posedge clk) begin
+    if (tx_cmd.start) begin
+      start_clocks.push_back(cyc);
+      start_lanes.push_back(int'(tx_cmd.lane));
+    end
+    if (tx_cmd.drop) drop_clocks.push_back(cyc);
+    if (tx_cmd.abort) tx_abort_clocks.push_back(cyc);
+    if (rx_cmd.abort) rx_abort_clocks.push_back(cyc);
+    if (rx_cmd.restart) restart_clocks.push_back(cyc);
+    if (rx_cmd.arm && !prev_arm) arm_rise_clocks.push_back(cyc);
+    if (!rx_cmd.arm && prev_arm) arm_fall_clocks.push_back(cyc);
+    if (cfg !== prev_cfg && cyc > 0) cfg_change_clocks.push_back(cyc);
+    prev_arm = rx_cmd.arm;
+    prev_cfg = cfg;
+  end
+
+  task automatic clear_logs();
+    start_clocks.delete();
+    start_lanes.delete();
+    drop_clocks.delete();
+    tx_abort_clocks.delete();
+    rx_abort_clocks.delete();
+    restart_clocks.delete();
+    arm_rise_clocks.delete();
+    arm_fall_clocks.delete();
+    cfg_change_clocks.delete();
+  endtask
+
+  // ===========================================================================
+  // Transmit path model
+  // ===========================================================================
+  int tx_packets = 0;
+  int tx_octets = 100;
+  int tx_frame_clocks = TX_FRAME_CLOCKS;
+  bit tx_bad_len = 1'b0;
+  int tx_done_clock = -1;
+  bit tx_model_busy = 1'b0;
+
+  always @(posedge clk) begin
+    tx_stat.result_valid <= 1'b0;
+    tx_stat.done         <= 1'b0;
+    tx_stat.aborted      <= 1'b0;
+    tx_stat.pkt_ready    <= (tx_packets > 0);
+    if (!rst_n) begin
+      tx_model_busy = 1'b0;
+      tx_stat.busy <= 1'b0;
+    end else begin
+      if (tx_cmd.start) begin
+        tx_stat.result_valid <= 1'b1;
+        tx_stat.octets       <= 11'(tx_octets);
+        if (tx_packets == 0) begin
+          tx_stat.result <= TXR_NO_PACKET;
+        end else if (tx_bad_len) begin
+          tx_stat.result <= TXR_BAD_LEN;
+          tx_packets--;
+        end else begin
+          tx_stat.result <= TXR_OK;
+          tx_packets--;
+          tx_model_busy = 1'b1;
+          tx_done_clock = cyc + tx_frame_clocks;
+          tx_stat.busy <= 1'b1;
+        end
+      end
+      if (tx_cmd.drop) begin
+        tx_stat.result_valid <= 1'b1;
+        tx_stat.result       <= (tx_packets == 0) ? TXR_NO_PACKET : TXR_DROPPED;
+        tx_stat.octets       <= 11'(tx_octets);
+        if (tx_packets > 0) tx_packets--;
+      end
+      if (tx_cmd.abort && tx_model_busy) begin
+        tx_model_busy = 1'b0;
+        tx_stat.aborted <= 1'b1;
+        tx_stat.busy    <= 1'b0;
+      end
+      if (tx_model_busy && cyc + 1 == tx_done_clock) begin
+        tx_model_busy = 1'b0;
+        tx_stat.done <= 1'b1;
+        tx_stat.busy <= 1'b0;
+      end
+    end
+  end
+
+
+  // ===========================================================================
+  // Receive event drivers
+  // ===========================================================================
+  typedef enum int {
+    EV_ACQUIRED,
+    EV_SFD_FOUND,
+    EV_SFD_TIMEOUT,
+    EV_RELEASED,
+    EV_HDR_VALID,
+    EV_HDR_ERR,
+    EV_FRAME_DONE,
+    EV_DROPPED,
+    EV_CUT
+  } rx_event_e;
+
+  task automatic set_event(input rx_event_e ev, input logic value);
+    case (ev)
+      EV_ACQUIRED:    acq_evt.acquired = value;
+      EV_SFD_FOUND:   acq_evt.sfd_found = value;
+      EV_SFD_TIMEOUT: acq_evt.sfd_timeout = value;
+      EV_RELEASED:    acq_evt.released = value;
+      EV_HDR_VALID:   rx_evt.hdr_valid = value;
+      EV_HDR_ERR:     rx_evt.hdr_err = value;
+      EV_FRAME_DONE:  rx_evt.frame_done = value;
+      EV_DROPPED:     rx_evt.dropped = value;
+      EV_CUT:         rx_evt.cut = value;
+      default:        ;
+    endcase
+  endtask
+
+  // One-clock pulse in clock k
+  task automatic pulse_at(input rx_event_e ev, input int k);
+    to_clock(k);
+    set_event(ev, 1'b1);
+    @(negedge clk);
+    set_event(ev, 1'b0);
+  endtask
+
+  task automatic pulse(input rx_event_e ev);
+    pulse_at(ev, cyc + 1);
+  endtask
+
+  // ===========================================================================
+  // Common sequences
+  // ===========================================================================
+  tb_bank_t bank_model;
+
+  function automatic tb_bank_t random_bank();
+    tb_bank_t b;
+    b.rate             = 3'($urandom_range(0, 5));
+    b.mhr_len          = 5'($urandom_range(0, 16));
+    b.n_rep            = 8'($urandom_range(16, 128));
+    b.n_cir            = 7'(2 * $urandom_range(1, 4));
+    b.ant_sel          = 1'($urandom);
+    b.carrier_ratio2   = 5'($urandom_range(6, 16));
+    b.rx_continuous    = 1'b0;
+    b.rx_rearm         = 1'b0;
+    b.turnaround_en    = 1'b0;
+    b.ant_delay0       = 16'($urandom);
+    b.ant_delay1       = 16'($urandom);
+    b.listen_timeout   = 32'd0;
+    b.turnaround_delay = 24'($urandom_range(0, 50));
+    return b;
+  endfunction
+
+  task automatic write_shadow(input tb_bank_t b);
+    wr(A_FRAME_CFG, frame_word(b));
+    wr(A_RF_CFG, rf_word(b));
+    wr(A_ANT_DELAY, {b.ant_delay1, b.ant_delay0});
+    wr(A_LISTEN_TIMEOUT, b.listen_timeout);
+    wr(A_TURNAROUND, 32'(b.turnaround_delay));
+  endtask
+
+  function automatic bit cfg_matches(input tb_bank_t b, input mub_cfg_s c);
+    return c.rate == b.rate && c.mhr_len == b.mhr_len && c.n_rep == b.n_rep
+      && c.n_cir == b.n_cir && c.ant_sel == b.ant_sel && c.ant_delay0 == b.ant_delay0
+      && c.ant_delay1 == b.ant_delay1 && c.listen_timeout == b.listen_timeout
+      && c.carrier_ratio2 == b.carrier_ratio2 && c.rx_continuous == b.rx_continuous
+      && c.rx_rearm == b.rx_rearm && c.turnaround_en == b.turnaround_en
+      && c.turnaround_delay == b.turnaround_delay;
+  endfunction
+
+  // Boundary commit while idle, checked on o_cfg two clocks after the access
+  task automatic commit_now(input tb_bank_t b);
+    int         a;
+    logic [7:0] gen;
+    write_shadow(b);
+    gen = cfg.gen;
+    wr_at(A_CMD, C_COMMIT, a);
+    to_clock(a + 2);
+    check(cfg.gen == gen + 8'd1, "commit while idle: generation not incremented at a + 2");
+    check(cfg_matches(b, cfg), "commit while idle: active bank differs from shadow");
+    bank_model = b;
+
+    // Let the monitors log the change before a caller clears them
+    wait_clocks(1);
+  endtask
+
+  task automatic set_tx_time(input longint t);
+    wr(A_TX_TIME_LO, t[31:0]);
+    wr(A_TX_TIME_HI, 32'(t[39:32]));
+  endtask
+
+  task automatic set_commit_time(input longint t);
+    wr(A_COMMIT_TIME_LO, t[31:0]);
+    wr(A_COMMIT_TIME_HI, 32'(t[39:32]));
+  endtask
+
+  task automatic load_time(input longint t, output int access_clock);
+    wr(A_TIME_LOAD_LO, t[31:0]);
+    wr(A_TIME_LOAD_HI, 32'(t[39:32]));
+    wr_at(A_CMD, C_TIME_LOAD, access_clock);
+  endtask
+
+  task automatic read_time(output longint t);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    rd(A_TIME_LO, lo);
+    rd(A_TIME_HI, hi);
+    t = {hi[7:0], lo};
+  endtask
+
+  typedef struct {
+    int     valid;
+    int     result;
+    int     ant;
+    int     gen;
+    int     octets;
+    int     count;
+    longint dac_time;
+    longint ant_time;
+  } txs_rec_t;
+
+  task automatic read_txs(output txs_rec_t r);
+    logic [31:0] info;
+    logic [31:0] lo;
+    logic [31:0] hi;
+    rd(A_TXS_INFO, info);
+    r.valid  = int'(info[0]);
+    r.result = int'(info[3:1]);
+    r.ant    = int'(info[4]);
+    r.gen    = int'(info[15:8]);
+    r.octets = int'(info[26:16]);
+    r.count  = int'(info[31:28]);
+    rd(A_TXS_TIME_LO, lo);
+    rd(A_TXS_TIME_HI, hi);
+    check(hi[31:8] == 0, "TXS_TIME_HI upper bits set");
+    r.dac_time = {hi[7:0], lo};
+    rd(A_TXS_ANT_TIME_LO, lo);
+    rd(A_TXS_ANT_TIME_HI, hi);
+    check(hi[31:8] == 0, "TXS_ANT_TIME_HI upper bits set");
+    r.ant_time = {hi[7:0], lo};
+  endtask
+
+  task automatic pop_txs();
+    wr(A_TXS_POP, 32'd0);
+  endtask
+
+  task automatic expect_txs(input int result, input longint dac_time, input int octets,
+                            input string what);
+    txs_rec_t r;
+    longint   delay;
+    read_txs(r);
+    delay = bank_model.ant_sel ? longint'(bank_model.ant_delay1) : longint'(bank_model.ant_delay0);
+    check(r.valid == 1, {what, ": no TX status record"});
+    check(r.result == result, $sformatf("%s: result %0d, expected %0d", what, r.result, result));
+    check(r.gen == int'(cfg.gen), $sformatf("%s: generation %0d, expected %0d", what, r.gen, cfg.gen
+          ));
+    check(r.ant == int'(bank_model.ant_sel), {what, ": antenna port"});
+    check(r.octets == octets, $sformatf("%s: octets %0d, expected %0d", what, r.octets, octets));
+    check(r.dac_time == dac_time, $sformatf(
+          "%s: DAC time 0x%010h, expected 0x%010h", what, r.dac_time, dac_time));
+    check(r.ant_time == (dac_time + delay) % TIME_MOD, $sformatf(
+          "%s: antenna time 0x%010h, expected 0x%010h",
+          what,
+          r.ant_time,
+          (dac_time + delay) % TIME_MOD
+          ));
+    pop_txs();
+  endtask
+
+  task automatic expect_state(input int state, input string what);
+    int s;
+    read_state(s);
+    check(s == state, $sformatf("%s: state %0d, expected %0d", what, s, state));
+  endtask
+
+  task automatic clear_status();
+    wr(A_IRQ_STATUS, 32'h3FF);
+    wr(A_ERROR, 32'hF);
+  endtask
+
+  task automatic bit_check(input logic [11:0] addr, input int bit_index, input bit expected,
+                           input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check(data[bit_index] == expected, $sformatf(
+          "%s: bit %0d of 0x%03h is %0b", what, bit_index, addr, data[bit_index]));
+  endtask
+
+  // Expected start clock and lane of a delayed start, from the transmit contract:
+  // t(s)[39:6] + 3 TX_LATENCY + lane = TX_TIME[39:6] - 2048 (N_rep + 8)
+  task automatic delayed_target(input longint tx_time, input int n_rep, input int from_clock,
+                                output int start_clock, output int lane);
+    longint first;
+    longint ahead;
+    first       = ((tx_time >> 6) - 2048 * longint'(n_rep + SFD_PAIRS) + SIDX_MOD) % SIDX_MOD;
+    ahead       = (first - 3 * TX_LATENCY - (time_of(from_clock) >> 6) + SIDX_MOD) % SIDX_MOD;
+    start_clock = from_clock + int'(ahead / 3);
+    lane        = int'(ahead % 3);
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_clocks(4);
+    rst_n = 1'b1;
+    wait_clocks(2);
+    tx_packets = 0;
+    tx_bad_len = 1'b0;
+    bank_model = reset_bank();
+    clear_logs();
+  endtask
+
+  // ===========================================================================
+  // Test: registers
+  // ===========================================================================
+  task automatic test_regs();
+    reg_desc_t        r;
+    logic      [31:0] data;
+    logic      [31:0] value;
+    logic      [31:0] previous;
+    logic      [ 3:0] strb;
+    longint           t0;
+    longint           t1;
+    int               a;
+    int               d;
+    logic      [11:0] unmapped [13];
+
+    $display("test_regs");
+
+    // Reset values
+    rd_check(A_ID, 32'h4D55_4201, "ID");
+    rd_check(A_STATUS, 32'h0, "STATUS reset");
+    rd_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS reset");
+    rd_check(A_ERROR, 32'h0, "ERROR reset");
+    rd_check(A_RX_COUNTS, 32'h0, "RX_COUNTS reset");
+    rd_check(A_RX_TS_LO, 32'h0, "RX_TS_LO reset");
+    rd_check(A_RX_TS_HI, 32'h0, "RX_TS_HI reset");
+    rd_check(A_TXS_INFO, 32'h0, "TXS_INFO reset");
+    rd_check(A_ACT_BASE, frame_word(reset_bank()), "ACT_FRAME_CFG reset");
+    rd_check(A_ACT_BASE + 12'h4, rf_word(reset_bank()), "ACT_RF_CFG reset");
+    for (int i = 2; i < 5; i++) rd_check(A_ACT_BASE + 12'(4 * i), 32'h0, "ACT bank reset");
+    for (int i = 0; i < PLAIN_REGS; i++) begin
+      r = plain_reg(i);
+      rd_check(r.addr, r.reset, {r.name, " reset"});
+    end
+    check(cfg_matches(reset_bank(), cfg) && cfg.gen == 0, "o_cfg reset value");
+    check(
+        live.det_threshold == 16'h0800 && live.fp_factor == 8'h40 && live.fp_window == 7'd64
+          && live.agc_enable && live.agc_target == 8'd128 && live.agc_blank == 6'd32
+          && live.gain_manual == 6'd32,
+        "o_live reset value");
+    check(!irq && !rf_tx_en && !rf_rx_en && !rx_cmd.arm && !ant_sel, "control outputs after reset");
+
+    // Read-write registers with full and partial strobes
+    for (int i = 0; i < PLAIN_REGS; i++) begin
+      r = plain_reg(i);
+      value = $urandom;
+      wr(r.addr, value);
+      rd_check(r.addr, value & r.mask, {r.name, " full write"});
+      previous = value & r.mask;
+      value = $urandom;
+      strb = 4'($urandom_range(1, 14));
+      wr(r.addr, value, strb);
+      rd_check(r.addr, strobed(previous, value, strb) & r.mask, {r.name, " strobed write"});
+      wr(r.addr, 32'h0, 4'h0);
+      rd_check(r.addr, strobed(previous, value, strb) & r.mask, {r.name, " write with no strobe"});
+      wr(r.addr, r.reset);
+    end
+
+    // Live registers reach o_live
+    wr(A_DET_THRESHOLD, 32'h0000_1234);
+    wr(A_FP_CTRL, 32'h0000_2A77);
+    wr(A_AGC_CTRL, 32'h1505_9900);
+    check(
+        live.det_threshold == 16'h1234 && live.fp_factor == 8'h77 && live.fp_window == 7'h2A
+          && !live.agc_enable && live.agc_target == 8'h99 && live.agc_blank == 6'h05
+          && live.gain_manual == 6'h15,
+        "o_live follows the live registers");
+    wr(A_DET_THRESHOLD, 32'h0000_0800);
+    wr(A_FP_CTRL, 32'h0000_4040);
+    wr(A_AGC_CTRL, 32'h2020_8001);
+
+    // Shadow writes do not reach o_cfg
+    write_shadow(random_bank());
+    check(cfg_matches(reset_bank(), cfg) && cfg.gen == 0, "shadow write changed o_cfg");
+    write_shadow(reset_bank());
+
+    // Read-only registers refuse writes
+    for (int i = 0; i < RO_REGS; i++) begin
+      if (ro_addr(i) == A_TIME_LO || ro_addr(i) == A_STATUS) continue;
+      rd(ro_addr(i), previous);
+      wr(ro_addr(i), ~previous, 4'hF, 1'b1);
+      rd_check(ro_addr(i), previous, "read-only register after a refused write");
+    end
+    wr(A_TIME_LO, 32'h0, 4'hF, 1'b1);
+
+    // Unmapped addresses
+    unmapped = '{
+        12'h044,
+        12'h048,
+        12'h04C,
+        12'h068,
+        12'h07C,
+        12'h094,
+        12'h09C,
+        12'h0B4,
+        12'h0BC,
+        12'h0CC,
+        12'h100,
+        12'h800,
+        12'hFFC
+    };
+    for (int i = 0; i < 13; i++) begin
+      rd(unmapped[i], data, 1'b1);
+      wr(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+
+    // Write-only registers read zero, PADDR bits 1:0 ignored
+    rd_check(A_CMD, 32'h0, "CMD reads zero");
+    rd_check(A_TXS_POP, 32'h0, "TXS_POP reads zero");
+    rd_check(12'h003, 32'h4D55_4201, "ID with PADDR[1:0] set");
+
+    // Time reads follow the time of the access clock
+    rd_at(A_TIME_LO, data, a);
+    check(data == time_of(a) % (64'd1 << 32), "TIME_LO is the time of its access clock");
+    read_time(t0);
+    check(t0 != 0, "device time runs");
+
+    // Time load with low bits set, then TIME_HI across a wrap of the low word
+    load_time(40'h12_FFFF_F03F, a);
+    to_clock(a + 1);
+    check(dut_time == 40'h12_FFFF_F000, "time in the clock after the load");
+    rd_at(A_TIME_LO, data, a);
+    check({8'h12, data} == time_of(a), "TIME_LO after the load");
+    wait_clocks(30);
+    check(time_of(cyc) > 40'h13_0000_0000, "testbench: low word has wrapped");
+    rd_check(A_TIME_HI, 32'h12, "TIME_HI holds the value copied by the TIME_LO read");
+    rd_at(A_TIME_LO, data, a);
+    rd_check(A_TIME_HI, 32'h13, "TIME_HI after a new TIME_LO read");
+    t1 = time_of(a);
+    check(data == t1[31:0], "TIME_LO after the wrap of the low word");
+
+    // Interrupt and error status, W1C and strobes
+    clear_status();
+    pulse(EV_ACQUIRED);
+    pulse(EV_SFD_FOUND);
+    pulse(EV_FRAME_DONE);
+    pulse(EV_HDR_ERR);
+    pulse(EV_DROPPED);
+    pulse(EV_CUT);
+    rd_check(A_IRQ_STATUS,
+             (32'd1 << I_RX_ACQ) | (32'd1 << I_RX_SFD) | (32'd1 << I_RX_DONE) |
+             (32'd1 << I_RX_HDR_ERR) | (32'd1 << I_ERROR),
+             "IRQ_STATUS after receive events");
+    rd_check(A_ERROR, (32'd1 << E_RX_DROPPED) | (32'd1 << E_RX_CUT), "ERROR after receive events");
+    check(!irq, "o_irq with nothing enabled");
+    wr_at(A_IRQ_ENABLE, 32'd1 << I_RX_SFD, a);
+    check(irq, "o_irq in the clock after enabling a set bit");
+    wr(A_IRQ_STATUS, 32'h3FF, 4'b0001);
+    rd_check(A_IRQ_STATUS, 32'd1 << I_ERROR, "IRQ_STATUS clear under strobe 0001");
+    check(!irq, "o_irq after clearing");
+    wr(A_ERROR, 32'd1 << E_RX_CUT);
+    rd_check(A_ERROR, 32'd1 << E_RX_DROPPED, "ERROR W1C of one bit");
+
+    // Event in the clock of the clearing write keeps its bit
+    fork
+      wr(A_IRQ_STATUS, 32'h3FF);
+      pulse_at(EV_FRAME_DONE, cyc + 2);
+    join
+    rd_check(A_IRQ_STATUS, 32'd1 << I_RX_DONE, "event in the clock of a W1C write");
+    wr(A_IRQ_ENABLE, 32'd1 << I_RX_DONE);
+    wait_clocks(3);
+    check(irq, "o_irq is a level");
+    clear_status();
+    check(!irq, "o_irq after the clear");
+    wr(A_IRQ_ENABLE, 32'd1 << I_RX_HDR_ERR);
+    d = cyc + 1;
+    pulse_at(EV_HDR_ERR, d);
+    check(irq, "o_irq in the clock after the event");
+    clear_status();
+    wr(A_IRQ_ENABLE, 32'h0);
+
+    // Receive counters, saturation and clearing under strobes
+    wr(A_RX_COUNTS, 32'h0);
+    repeat (3) pulse(EV_FRAME_DONE);
+    repeat (2) pulse(EV_HDR_ERR);
+    repeat (5) pulse(EV_SFD_TIMEOUT);
+    pulse(EV_DROPPED);
+    rd_check(A_RX_COUNTS, 32'h0105_0203, "RX_COUNTS");
+    wr(A_RX_COUNTS, 32'h0, 4'b0101);
+    rd_check(A_RX_COUNTS, 32'h0100_0200, "RX_COUNTS cleared under strobe 0101");
+    fork
+      wr(A_RX_COUNTS, 32'h0);
+      pulse_at(EV_FRAME_DONE, cyc + 2);
+    join
+    rd_check(A_RX_COUNTS, 32'h0000_0001, "RX_COUNTS event in the clock of the clear");
+    for (int i = 0; i < 260; i++) begin
+      to_clock(cyc + 1);
+      rx_evt.frame_done = 1'b1;
+    end
+    @(negedge clk);
+    rx_evt.frame_done = 1'b0;
+    rd_check(A_RX_COUNTS, 32'h0000_00FF, "RX_COUNTS saturates");
+    wr(A_RX_COUNTS, 32'h0);
+    clear_status();
+
+    // Timestamp capture
+    to_clock(cyc + 1);
+    ts.valid     = 1'b1;
+    ts.ts        = 40'hA5_1234_5678;
+    ts.invalid   = 1'b1;
+    ts.fp_offset = 16'hBEEF;
+    @(negedge clk);
+    ts = '0;
+    rd_check(A_RX_TS_LO, 32'h1234_5678, "RX_TS_LO");
+    rd_check(A_RX_TS_HI, 32'hBEEF_01A5, "RX_TS_HI");
+  endtask
+
+  // ===========================================================================
+  // Test: transmit starts and TX status
+  // ===========================================================================
+  task automatic run_delayed(input longint tx_time, input int lane_expected, input string what);
+    int a;
+    int s;
+    int lane;
+    int n_rep;
+    tx_packets = 1;
+    clear_logs();
+    set_tx_time(tx_time);
+    n_rep = int'(cfg.n_rep);
+    wr_at(A_CMD, C_TX_START_AT, a);
+    delayed_target(tx_time, n_rep, a, s, lane);
+    if (lane_expected >= 0) check(lane == lane_expected, {what, ": testbench lane choice"});
+    to_clock(s + 1);
+    check(start_clocks.size() == 1 && start_clocks[0] == s, $sformatf(
+          "%s: start clock %0d, expected %0d", what, start_clocks.size() ? start_clocks[0] : -1, s
+          ));
+    check(start_lanes.size() == 1 && start_lanes[0] == lane, $sformatf(
+          "%s: lane %0d, expected %0d", what, start_lanes.size() ? start_lanes[0] : -1, lane));
+    check(drop_clocks.size() == 0, {what, ": unexpected drop"});
+    to_clock(s + tx_frame_clocks + 2);
+    expect_txs(R_SENT, tx_time & 40'hFF_FFFF_FFC0, tx_octets, what);
+  endtask
+
+  task automatic test_tx();
+    int              a;
+    int              s;
+    int              lane;
+    int              b;
+    longint          tx_time;
+    longint          expected;
+    tb_bank_t        bank;
+    txs_rec_t        r;
+    logic     [31:0] count;
+    int              reps     [3];
+
+    $display("test_tx");
+    reps = '{16, 77, 128};
+    bank = random_bank();
+    bank.n_rep = 8'd16;
+    commit_now(bank);
+    clear_status();
+
+    // Immediate start: lane 0 in the clock after the access
+    tx_packets = 1;
+    clear_logs();
+    wr_at(A_CMD, C_TX_START, a);
+    to_clock(a + 1);
+    check(tx_cmd.start && tx_cmd.lane == 0, "TX_START gives tx_cmd.start in a + 1, lane 0");
+    expected = (((time_of(a + 1) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) % TIME_MOD;
+    to_clock(a + 2);
+    check(rf_tx_en, "o_rf_tx_en while sending");
+    expect_state(ST_TX_SEND, "immediate start");
+    to_clock(a + 1 + tx_frame_clocks);
+    check(tx_stat.done && rf_tx_en, "o_rf_tx_en in the clock of done");
+    to_clock(a + 2 + tx_frame_clocks);
+    check(!rf_tx_en, "o_rf_tx_en after done");
+    expect_txs(R_SENT, expected, tx_octets, "immediate start");
+    bit_check(A_IRQ_STATUS, I_TX_DONE, 1'b1, "TX_DONE interrupt");
+    check(start_clocks.size() == 1, "one start");
+
+    // Delayed start on each lane for several preamble lengths
+    for (int i = 0; i < 3; i++) begin
+      bank.n_rep = 8'(reps[i]);
+      commit_now(bank);
+      for (int l = 0; l < 3; l++) begin
+        // SFD sample so that the start lands on lane l about 300 clocks ahead
+        b = cyc + 2 + 2 * 5;
+        tx_time = (((time_of(b) >> 6) + 3 * 300 + l + 3 * TX_LATENCY +
+                    2048 * longint'(reps[i] + SFD_PAIRS)) << 6) | longint'($urandom_range(0, 63));
+        run_delayed(tx_time % TIME_MOD, -1, $sformatf(
+                    "delayed start, N_rep %0d, lane case %0d", reps[i], l));
+      end
+    end
+
+    // Earliest start that is sent (start clock a + 2) and the first late one (a + 1)
+    bank.n_rep = 8'd16;
+    commit_now(bank);
+    for (int lead = 2; lead >= 1; lead--) begin
+      tx_packets = 1;
+      clear_logs();
+      set_tx_time(0);
+      b = cyc + 8;
+      tx_time = (((time_of(b + lead) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) %
+          TIME_MOD;
+      set_tx_time(tx_time);
+      wr_at(A_CMD, C_TX_START_AT, a);
+      check(a == b, "testbench access clock prediction");
+      to_clock(a + 3);
+      if (lead == 2) begin
+        check(start_clocks.size() == 1 && start_clocks[0] == a + 2 && start_lanes[0] == 0,
+              "start clock a + 2 is sent");
+        to_clock(a + 3 + tx_frame_clocks);
+        expect_txs(R_SENT, tx_time, tx_octets, "start in a + 2");
+      end else begin
+        check(start_clocks.size() == 0 && drop_clocks.size() == 1 && drop_clocks[0] == a + 2,
+              "start clock a + 1 is late, drop in a + 2");
+        expect_txs(R_LATE, tx_time, tx_octets, "late inside the lead");
+        check(tx_packets == 0, "late start dropped its packet");
+      end
+    end
+
+    // Time in the past and beyond half the time range
+    for (int i = 0; i < 2; i++) begin
+      tx_packets = 1;
+      clear_logs();
+      if (i == 0) tx_time = (time_of(cyc) - 192 * 1000 + TIME_MOD) % TIME_MOD;
+      else tx_time = (time_of(cyc) + (64'd1 << 39) + 64'd100000 * 192) % TIME_MOD;
+      set_tx_time(tx_time);
+      wr_at(A_CMD, C_TX_START_AT, a);
+      to_clock(a + 4);
+      check(start_clocks.size() == 0 && drop_clocks.size() == 1 && drop_clocks[0] == a + 2,
+            "time past: drop in a + 2");
+      expect_txs(R_LATE, tx_time & 40'hFF_FFFF_FFC0, tx_octets, "late start");
+      bit_check(A_IRQ_STATUS, I_TX_FAIL, 1'b1, "TX_FAIL interrupt for a late start");
+      clear_status();
+    end
+
+    // Just under half the range waits, then is aborted
+    tx_packets = 1;
+    clear_logs();
+    tx_time = (time_of(cyc) + (64'd1 << 39) - 64'd1000 * 192 * 3000) % TIME_MOD;
+    set_tx_time(tx_time);
+    wr_at(A_CMD, C_TX_START_AT, a);
+    wait_clocks(20);
+    expect_state(ST_TX_WAIT, "far delayed start waits");
+    check(drop_clocks.size() == 0, "far delayed start not dropped");
+    wr_at(A_CMD, C_ABORT, a);
+    to_clock(a + 1);
+    check(tx_cmd.drop && !tx_cmd.abort && rx_cmd.abort, "abort while waiting drops the packet");
+    to_clock(a + 3);
+    expect_txs(R_ABORTED, tx_time & 40'hFF_FFFF_FFC0, tx_octets, "abort while waiting");
+    expect_state(ST_IDLE, "after abort");
+
+    // Device time wrapping during the wait
+    load_time(TIME_MOD - 192 * 2000, a);
+    to_clock(a + 1);
+    tx_time = ((((TIME_MOD >> 6) + 3 * 500 + 1 + 3 * TX_LATENCY
+                 + 2048 * longint'(16 + SFD_PAIRS)) << 6) + 64 * 0) % TIME_MOD;
+    run_delayed(tx_time, -1, "delayed start across the time wrap");
+
+    // A load during the wait moves the start with the time
+    tx_packets = 1;
+    clear_logs();
+    tx_time = (((time_of(cyc) >> 6) + 3 * 5000 + 2 + 3 * TX_LATENCY +
+                2048 * longint'(16 + SFD_PAIRS)) << 6) % TIME_MOD;
+    set_tx_time(tx_time);
+    wr_at(A_CMD, C_TX_START_AT, a);
+    load_time(
+        (tx_time - 64 * (2048 * longint'(16 + SFD_PAIRS) + 3 * TX_LATENCY + 3 * 200)) % TIME_MOD,
+        b);
+    s = b + 1 + 200;
+    to_clock(s + 1);
+    check(start_clocks.size() == 1 && start_clocks[0] == s && start_lanes[0] == 0, $sformatf(
+          "start after a time load: clock %0d, expected %0d",
+          start_clocks.size() ? start_clocks[0] : -1,
+          s
+          ));
+    to_clock(s + tx_frame_clocks + 2);
+    expect_txs(R_SENT, tx_time, tx_octets, "start after a time load");
+
+    // A load past the start time makes the waiting start late
+    tx_packets = 1;
+    clear_logs();
+    tx_time = (time_of(cyc) + 192 * 40000) % TIME_MOD;
+    set_tx_time(tx_time);
+    wr_at(A_CMD, C_TX_START_AT, a);
+    load_time(tx_time, b);
+    to_clock(b + 3);
+    check(start_clocks.size() == 0 && drop_clocks.size() == 1 && drop_clocks[0] == b + 2,
+          "load past the start time: drop two clocks after the load");
+    expect_txs(R_LATE, tx_time & 40'hFF_FFFF_FFC0, tx_octets, "late after a load");
+
+    // Refusals by the transmit path
+    tx_packets = 0;
+    clear_logs();
+    wr_at(A_CMD, C_TX_START, a);
+    expected = (((time_of(a + 1) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) % TIME_MOD;
+    to_clock(a + 3);
+    expect_state(ST_IDLE, "after a refused start");
+    expect_txs(R_NO_PACKET, expected, 0, "start with no packet");
+    tx_packets = 1;
+    tx_bad_len = 1'b1;
+    wr_at(A_CMD, C_TX_START, a);
+    expected = (((time_of(a + 1) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) % TIME_MOD;
+    to_clock(a + 3);
+    expect_txs(R_BAD_LEN, expected, tx_octets, "start with a bad length");
+    tx_bad_len = 1'b0;
+
+    // Command ignored while sending, abort while sending
+    tx_packets = 2;
+    clear_logs();
+    clear_status();
+    wr_at(A_CMD, C_TX_START, a);
+    wr(A_CMD, C_TX_START);
+    bit_check(A_ERROR, E_CMD_IGNORED, 1'b1, "TX_START ignored while sending");
+    clear_status();
+    wr(A_CMD, C_RX_START);
+    bit_check(A_ERROR, E_CMD_IGNORED, 1'b1, "RX_START ignored while sending");
+    clear_status();
+    wr(A_CMD, C_RX_STOP);
+    bit_check(A_ERROR, E_CMD_IGNORED, 1'b1, "RX_STOP ignored while sending");
+    expect_state(ST_TX_SEND, "still sending after ignored commands");
+    check(start_clocks.size() == 1, "no second start while sending");
+    wr_at(A_CMD, C_ABORT, b);
+    to_clock(b + 1);
+    check(tx_cmd.abort && rx_cmd.abort && !tx_cmd.drop, "abort while sending");
+    to_clock(b + 2);
+    check(!rf_tx_en, "o_rf_tx_en low after abort");
+    expect_txs(R_ABORTED, (((time_of(a + 1
+               ) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) % TIME_MOD, tx_octets,
+               "abort while sending");
+    bit_check(A_IRQ_STATUS, I_ABORT, 1'b1, "ABORT interrupt");
+    clear_status();
+    tx_packets = 0;
+
+    // FIFO depth, order and overflow
+    tx_packets = 9;
+    tx_bad_len = 1'b1;
+    for (int i = 0; i < 9; i++) begin
+      tx_octets = 10 + i;
+      wr(A_CMD, C_TX_START);
+      wait_clocks(2);
+    end
+    rd_field(A_STATUS, 16, 4, count);
+    check(count == 8, "STATUS.TXS_COUNT is 8");
+    bit_check(A_ERROR, E_TXS_OVERFLOW, 1'b1, "TXS_OVERFLOW after a ninth record");
+    for (int i = 0; i < 8; i++) begin
+      read_txs(r);
+      check(r.valid == 1 && r.count == 8 - i && r.octets == 10 + i && r.result == R_BAD_LEN,
+            $sformatf("FIFO record %0d: count %0d octets %0d", i, r.count, r.octets));
+      pop_txs();
+    end
+    rd_check(A_TXS_INFO, 32'h0, "FIFO empty");
+    pop_txs();
+    rd_check(A_TXS_INFO, 32'h0, "pop of an empty FIFO");
+    tx_octets  = 100;
+    tx_bad_len = 1'b0;
+    clear_status();
+  endtask
+
+  // ===========================================================================
+  // Test: commit rules
+  // ===========================================================================
+  task automatic start_long_tx(output int a);
+    tx_packets = 1;
+    tx_frame_clocks = 400;
+    wr_at(A_CMD, C_TX_START, a);
+  endtask
+
+  task automatic test_commit();
+    tb_bank_t x;
+    tb_bank_t y;
+    int       a;
+    int       b;
+    int       c;
+    int       d;
+    int       t;
+    int       gen;
+    longint   ct;
+
+    $display("test_commit");
+
+    // Boundary commit while idle
+    clear_logs();
+    x = random_bank();
+    commit_now(x);
+    wait_clocks(1);
+    check(cfg_change_clocks.size() == 1, $sformatf(
+          "one o_cfg change for one commit, seen %0d", cfg_change_clocks.size()));
+    bit_check(A_IRQ_STATUS, I_COMMIT, 1'b1, "COMMIT interrupt");
+    check(ant_sel == x.ant_sel, "o_ant_sel from the active bank");
+    for (int i = 0; i < 5; i++) begin
+      logic [31:0] words[5];
+      words = '{
+          frame_word(x),
+          rf_word(x),
+          {x.ant_delay1, x.ant_delay0},
+          x.listen_timeout,
+          32'(x.turnaround_delay)
+      };
+      rd_check(A_ACT_BASE + 12'(4 * i), words[i], "ACT register");
+    end
+
+    // Request during a frame, a later shadow write and a replacing request
+    start_long_tx(a);
+    gen = int'(cfg.gen);
+    clear_logs();
+    x = random_bank();
+    write_shadow(x);
+    wr(A_CMD, C_COMMIT);
+    write_shadow(random_bank());
+    bit_check(A_STATUS, 4, 1'b1, "STATUS.PENDING during the frame");
+    bit_check(A_STATUS, 5, 1'b0, "STATUS.TIMED for a boundary request");
+    y = random_bank();
+    write_shadow(y);
+    wr(A_CMD, C_COMMIT);
+    write_shadow(x);
+    d = a + 1 + tx_frame_clocks;
+    to_clock(d + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == d + 2, $sformatf(
+          "commit in a frame: o_cfg change at %0d, expected %0d",
+          cfg_change_clocks.size() ? cfg_change_clocks[0] : -1,
+          d + 2
+          ));
+    check(cfg_matches(y, cfg) && int'(cfg.gen) == (gen + 1) % 256,
+          "replacing request applied once with its own contents");
+    bank_model = y;
+    tx_frame_clocks = TX_FRAME_CLOCKS;
+    wait_clocks(4);
+    clear_logs();
+
+    // Commit while listening restarts the search
+    write_shadow(x);
+    wr_at(A_CMD, C_RX_START, a);
+    wr_at(A_CMD, C_COMMIT, b);
+    to_clock(b + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == b + 2, "listening: applied");
+    check(restart_clocks.size() == 1 && restart_clocks[0] == b + 2,
+          "listening: rx_cmd.restart in the clock after the application");
+    check(rx_cmd.arm, "still listening after the restart");
+    bank_model = x;
+
+    // Acquisition in the clock of the application wins
+    clear_logs();
+    y = random_bank();
+    write_shadow(y);
+    fork
+      wr_at(A_CMD, C_COMMIT, b);
+      pulse_at(EV_ACQUIRED, cyc + 3);
+    join
+    to_clock(b + 20);
+    check(cfg_change_clocks.size() == 0, "acquisition in the commit clock: no application");
+    check(restart_clocks.size() == 0, "acquisition in the commit clock: no restart");
+    expect_state(ST_RX_FRAME, "frame after the acquisition");
+    pulse(EV_SFD_FOUND);
+    wait_clocks(10);
+    check(cfg_change_clocks.size() == 0, "no application inside the receive frame");
+    c = cyc + 1;
+    pulse_at(EV_RELEASED, c);
+    to_clock(c + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == c + 2,
+          "commit applied after the frame's release");
+    check(cfg_matches(y, cfg), "commit contents after the frame");
+    check(restart_clocks.size() == 0, "no restart after a single frame");
+    bank_model = y;
+
+    // Timed commit while idle, time ahead, low bits ignored
+    clear_logs();
+    x = random_bank();
+    write_shadow(x);
+    b  = cyc + 8;
+    ct = time_of(b + 50) | 64'd37;
+    set_commit_time(ct);
+    wr_at(A_CMD, C_COMMIT_AT, a);
+    check(a == b, "testbench access clock prediction");
+    bit_check(A_STATUS, 5, 1'b1, "STATUS.TIMED");
+    to_clock(a + 60);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == a + 50 + 2, $sformatf(
+          "timed commit: o_cfg change at %0d, expected %0d",
+          cfg_change_clocks.size() ? cfg_change_clocks[0] : -1,
+          a + 52
+          ));
+    bank_model = x;
+
+    // Timed commit with a time already past
+    clear_logs();
+    write_shadow(random_bank());
+    set_commit_time((time_of(cyc) - 192 * 5000 + TIME_MOD) % TIME_MOD);
+    wr_at(A_CMD, C_COMMIT_AT, a);
+    to_clock(a + 5);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == a + 3,
+          "timed commit in the past: applied at a + 2, seen at a + 3");
+
+    // Timed commit due during a frame waits for the frame's end
+    clear_logs();
+    x = random_bank();
+    write_shadow(x);
+    start_long_tx(a);
+    set_commit_time(time_of(cyc + 40));
+    wr(A_CMD, C_COMMIT_AT);
+    d = a + 1 + tx_frame_clocks;
+    to_clock(d + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == d + 2,
+          "timed commit during a frame: applied after done");
+    tx_frame_clocks = TX_FRAME_CLOCKS;
+    bank_model = x;
+
+    // Timed commit due in the clock of a TX command waits for that frame
+    clear_logs();
+    write_shadow(random_bank());
+    tx_packets = 1;
+    tx_frame_clocks = 100;
+    b = cyc + 11;
+    set_commit_time(time_of(b - 1));
+    wr(A_CMD, C_COMMIT_AT);
+    wr_at(A_CMD, C_TX_START, a);
+    check(a == b, "testbench access clock prediction");
+    d = a + 1 + tx_frame_clocks;
+    to_clock(d + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == d + 2,
+          "timed commit due with a TX command: applied after the frame");
+    tx_frame_clocks = TX_FRAME_CLOCKS;
+
+    // Abort applies a boundary commit
+    clear_logs();
+    x = random_bank();
+    write_shadow(x);
+    start_long_tx(a);
+    wr(A_CMD, C_COMMIT);
+    wr_at(A_CMD, C_ABORT, b);
+    to_clock(b + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == b + 2,
+          "abort applies a boundary commit in the next clock");
+    check(cfg_matches(x, cfg), "contents after the abort");
+    tx_frame_clocks = TX_FRAME_CLOCKS;
+    wait_clocks(4);
+    pop_txs();
+    bank_model = x;
+
+    // A timed commit stays armed across an abort
+    clear_logs();
+    y = random_bank();
+    write_shadow(y);
+    wr(A_CMD, C_RX_START);
+    b = cyc;
+    set_commit_time(time_of(b + 3000));
+    wr(A_CMD, C_COMMIT_AT);
+    pulse(EV_ACQUIRED);
+    wr_at(A_CMD, C_ABORT, a);
+    to_clock(a + 10);
+    check(cfg_change_clocks.size() == 0, "timed commit not applied by the abort");
+    bit_check(A_STATUS, 4, 1'b1, "timed commit still pending after the abort");
+    to_clock(b + 3000 + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == b + 3000 + 2,
+          "timed commit applied at its time after the abort");
+    bank_model = y;
+
+    // Abort in the clock of the commit time, one clock before and one after
+    for (int offset = -1; offset <= 1; offset++) begin
+      clear_logs();
+      x = random_bank();
+      write_shadow(x);
+      start_long_tx(a);
+      b = cyc;
+      set_commit_time(time_of(b + 20 + offset));
+      wr(A_CMD, C_COMMIT_AT);
+      to_clock(b + 20 - 2);
+      wr_at(A_CMD, C_ABORT, c);
+      check(c == b + 20, "testbench access clock prediction");
+      to_clock(c + 5);
+      t = (offset <= 0) ? c + 2 : c + 3;
+      check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == t, $sformatf(
+            "abort with commit time at offset %0d: o_cfg change at %0d, expected %0d",
+            offset,
+            cfg_change_clocks.size() ? cfg_change_clocks[0] : -1,
+            t
+            ));
+      tx_frame_clocks = TX_FRAME_CLOCKS;
+      wait_clocks(4);
+      pop_txs();
+      bank_model = x;
+    end
+
+    // Generation wraps after 256 applications
+    gen = int'(cfg.gen);
+    for (int i = 0; i < 256; i++) wr(A_CMD, C_COMMIT);
+    wait_clocks(3);
+    check(int'(cfg.gen) == gen, "generation wraps modulo 256");
+    clear_status();
+  endtask
+
+  // ===========================================================================
+  // Test: receive sequencing
+  // ===========================================================================
+  task automatic test_rx();
+    tb_bank_t bank;
+    int       a;
+    int       b;
+    int       d;
+    int       n;
+    int       delays[3];
+
+    $display("test_rx");
+
+    // Listen time-out: armed for exactly N clocks
+    bank = reset_bank();
+    n = $urandom_range(5, 60);
+    bank.listen_timeout = 32'(n);
+    commit_now(bank);
+    clear_logs();
+    clear_status();
+    wr_at(A_CMD, C_RX_START, a);
+    to_clock(a + n + 5);
+    check(arm_rise_clocks.size() == 1 && arm_rise_clocks[0] == a + 1, "arm rises in a + 1");
+    check(arm_fall_clocks.size() == 1 && arm_fall_clocks[0] == a + 1 + n, $sformatf(
+          "listen time-out %0d: arm fell at %0d, expected %0d",
+          n,
+          arm_fall_clocks.size() ? arm_fall_clocks[0] : -1,
+          a + 1 + n
+          ));
+    check(!rf_rx_en, "o_rf_rx_en after the time-out");
+    bit_check(A_IRQ_STATUS, I_RX_TIMEOUT, 1'b1, "RX_TIMEOUT interrupt");
+    expect_state(ST_IDLE, "after time-out");
+
+    // Acquisition in the last listening clock wins
+    clear_logs();
+    wr_at(A_CMD, C_RX_START, a);
+    pulse_at(EV_ACQUIRED, a + n);
+    wait_clocks(5);
+    expect_state(ST_RX_FRAME, "acquisition in the time-out clock");
+    pulse(EV_RELEASED);
+    wait_clocks(2);
+    expect_state(ST_IDLE, "single frame ends at release");
+
+    // Single mode: arm falls after the acquisition, frame ends at release
+    bank.listen_timeout = 0;
+    commit_now(bank);
+    clear_logs();
+    wr_at(A_CMD, C_RX_START, a);
+    d = a + 10;
+    pulse_at(EV_ACQUIRED, d);
+    to_clock(d + 2);
+    check(arm_fall_clocks.size() == 1 && arm_fall_clocks[0] == d + 1, "single mode: arm falls");
+    check(rf_rx_en, "o_rf_rx_en during the receive frame");
+    pulse(EV_SFD_TIMEOUT);
+    wait_clocks(1);
+    check(rx_cmd.arm, "false alarm resumes listening");
+    expect_state(ST_LISTEN, "after a false alarm");
+    pulse(EV_ACQUIRED);
+    pulse(EV_HDR_ERR);
+    wait_clocks(1);
+    expect_state(ST_IDLE, "header error ends a single frame");
+
+    // Continuous mode keeps listening
+    bank.rx_continuous = 1'b1;
+    commit_now(bank);
+    clear_logs();
+    wr(A_CMD, C_RX_START);
+    pulse(EV_ACQUIRED);
+    wait_clocks(2);
+    check(rx_cmd.arm, "continuous mode: arm stays high in the frame");
+    pulse(EV_RELEASED);
+    wait_clocks(2);
+    expect_state(ST_LISTEN, "continuous mode listens after the frame");
+
+    // Release and the next acquisition in one clock: the commit waits for the second frame
+    clear_logs();
+    pulse(EV_ACQUIRED);
+    write_shadow(random_bank());
+    wr(A_CMD, C_COMMIT);
+    fork
+      pulse_at(EV_RELEASED, cyc + 2);
+      pulse_at(EV_ACQUIRED, cyc + 2);
+    join
+    wait_clocks(5);
+    expect_state(ST_RX_FRAME, "next frame acquired in the clock of the release");
+    check(cfg_change_clocks.size() == 0, "no commit between back-to-back frames");
+    d = cyc + 1;
+    pulse_at(EV_RELEASED, d);
+    to_clock(d + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == d + 2,
+          "commit after the second frame");
+    check(restart_clocks.size() == 1 && restart_clocks[0] == d + 2,
+          "continuous mode: restart with the commit");
+    bank.rx_continuous = 1'b1;
+    write_shadow(bank);
+    wr(A_CMD, C_COMMIT);
+    wait_clocks(3);
+    pulse(EV_ACQUIRED);
+    wr(A_CMD, C_RX_STOP);
+    expect_state(ST_RX_FRAME, "RX_STOP lets the frame finish");
+    pulse(EV_RELEASED);
+    wait_clocks(2);
+    expect_state(ST_IDLE, "RX_STOP: idle after the frame");
+    wr(A_CMD, C_RX_START);
+    wr_at(A_CMD, C_RX_STOP, a);
+    to_clock(a + 1);
+    check(!rx_cmd.arm && !rf_rx_en, "RX_STOP while listening");
+    wr(A_CMD, C_RX_STOP);
+    bank.rx_continuous = 1'b0;
+    commit_now(bank);
+
+    // Turnaround after a sent frame
+    delays = '{0, 1, 37};
+    for (int i = 0; i < 3; i++) begin
+      bank.turnaround_en = 1'b1;
+      bank.turnaround_delay = 24'(delays[i]);
+      commit_now(bank);
+      clear_logs();
+      tx_packets = 1;
+      wr_at(A_CMD, C_TX_START, a);
+      d = a + 1 + tx_frame_clocks;
+      to_clock(d + delays[i] + 3);
+      check(arm_rise_clocks.size() == 1 && arm_rise_clocks[0] == d + delays[i] + 1, $sformatf(
+            "turnaround %0d: arm rose at %0d, expected %0d",
+            delays[i],
+            arm_rise_clocks.size() ? arm_rise_clocks[0] : -1,
+            d + delays[i] + 1
+            ));
+      wr(A_CMD, C_RX_STOP);
+      pop_txs();
+    end
+    bank.turnaround_en = 1'b0;
+    commit_now(bank);
+
+    // TX start while listening, while receiving and with an acquisition in its clock
+    for (int k = 0; k < 3; k++) begin
+      clear_logs();
+      tx_packets = 1;
+      wr(A_CMD, C_RX_START);
+      if (k == 1) pulse(EV_ACQUIRED);
+      if (k == 2) begin
+        fork
+          wr_at(A_CMD, C_TX_START, a);
+          pulse_at(EV_ACQUIRED, cyc + 2);
+        join
+      end else begin
+        wr_at(A_CMD, C_TX_START, a);
+      end
+      to_clock(a + 2);
+      check(rx_abort_clocks.size() == 1 && rx_abort_clocks[0] == a + 1, $sformatf(
+            "TX start case %0d: rx_cmd.abort in a + 1", k));
+      check(start_clocks.size() == 1 && start_clocks[0] == a + 1, $sformatf(
+            "TX start case %0d: start keeps its clock", k));
+      if (k == 1)
+        check(arm_fall_clocks.size() == 1 && arm_fall_clocks[0] < a + 1,
+              "TX start in a single-mode frame: arm already low");
+      else
+        check(arm_fall_clocks.size() == 1 && arm_fall_clocks[0] == a + 1, $sformatf(
+              "TX start case %0d: arm low from a + 1", k));
+      check(!rx_cmd.arm && !rf_rx_en && rf_tx_en, "transmitting, receiver off");
+      to_clock(a + tx_frame_clocks + 3);
+      expect_state(ST_IDLE, "after the transmit frame");
+      pop_txs();
+    end
+
+    // Abort with and without re-arm
+    for (int i = 0; i < 2; i++) begin
+      bank.rx_rearm = 1'(i);
+      commit_now(bank);
+      clear_logs();
+      wr(A_CMD, C_RX_START);
+      pulse(EV_ACQUIRED);
+      wr_at(A_CMD, C_ABORT, a);
+      to_clock(a + 3);
+      check(rx_abort_clocks.size() == 1 && rx_abort_clocks[0] == a + 1, "abort: rx_cmd.abort");
+      check(tx_abort_clocks.size() == 0, "abort: no tx abort without a frame");
+      if (i == 1) begin
+        check(arm_rise_clocks.size() == 2 && arm_rise_clocks[1] == a + 2,
+              "re-arm: listening from a + 2");
+        wr(A_CMD, C_RX_STOP);
+      end else begin
+        check(arm_rise_clocks.size() == 1 && !rx_cmd.arm, "no re-arm");
+      end
+    end
+    bank.rx_rearm = 1'b0;
+    commit_now(bank);
+    clear_logs();
+    wr_at(A_CMD, C_ABORT, a);
+    to_clock(a + 2);
+    check(rx_abort_clocks.size() == 1 && rx_abort_clocks[0] == a + 1, "abort while idle");
+    clear_status();
+  endtask
+
+  // ===========================================================================
+  // Test: commands that meet in one write or one clock
+  // ===========================================================================
+  task automatic test_corner();
+    tb_bank_t        bank;
+    logic     [31:0] data;
+    longint          tx_time;
+    longint          expected;
+    int              a;
+    int              b;
+    int              s;
+    int              lane;
+
+    $display("test_corner");
+    bank = reset_bank();
+    bank.ant_delay0 = 16'h1234;
+    commit_now(bank);
+
+    // COMMIT and COMMIT_AT in one write make a timed request
+    clear_logs();
+    write_shadow(random_bank());
+    b = cyc + 100;
+    set_commit_time(time_of(b));
+    wr_at(A_CMD, C_COMMIT | C_COMMIT_AT, a);
+    bit_check(A_STATUS, 5, 1'b1, "both commit bits: timed");
+    to_clock(b + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == b + 2, $sformatf(
+          "both commit bits: o_cfg change at %0d, expected %0d (%0d changes)",
+          cfg_change_clocks.size() ? cfg_change_clocks[0] : -1,
+          b + 2,
+          cfg_change_clocks.size()
+          ));
+    commit_now(bank);
+
+    // Priority of the sequencer bits in one write
+    clear_logs();
+    tx_packets = 1;
+    wr_at(A_CMD, C_TX_START | C_RX_START | C_RX_STOP, a);
+    to_clock(a + tx_frame_clocks + 4);
+    check(start_clocks.size() == 1 && start_clocks[0] == a + 1, "TX_START wins over RX bits");
+    check(arm_rise_clocks.size() == 0, "RX_START in the same write is dropped");
+    pop_txs();
+    clear_logs();
+    tx_packets = 1;
+    wr_at(A_CMD, C_ABORT | C_TX_START | C_TX_START_AT | C_RX_START, a);
+    to_clock(a + 4);
+    check(start_clocks.size() == 0 && rx_abort_clocks.size() == 1, "ABORT wins over every bit");
+    expect_state(ST_IDLE, "after ABORT with other bits");
+    rd_check(A_TXS_INFO, 32'h0, "no record for an abort while idle");
+    tx_packets = 0;
+
+    // STATUS flags
+    tx_packets = 1;
+    wait_clocks(2);
+    bit_check(A_STATUS, 3, 1'b1, "STATUS.PKT_READY");
+    tx_packets = 0;
+    wr(A_CMD, C_RX_START);
+    rd(A_STATUS, data);
+    check(data[2:0] == ST_LISTEN && data[21] && !data[20], "STATUS while listening");
+    wr(A_CMD, C_RX_STOP);
+
+    // TIME_LOAD and TX_START in one write: the start follows the loaded time
+    clear_logs();
+    tx_packets = 1;
+    wr(A_TIME_LOAD_LO, 32'h8000_0040);
+    wr(A_TIME_LOAD_HI, 32'h0000_0077);
+    wr_at(A_CMD, C_TX_START | C_TIME_LOAD, a);
+    to_clock(a + 1);
+    check(dut_time == 40'h77_8000_0040 && tx_cmd.start, "load and start in one write");
+    expected = (((40'h77_8000_0040 >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6)
+      % TIME_MOD;
+    to_clock(a + tx_frame_clocks + 3);
+    expect_txs(R_SENT, expected, tx_octets, "start with a load in its write");
+
+    // Abort in the clock of done leaves a SENT record
+    clear_logs();
+    tx_packets = 1;
+    wr_at(A_CMD, C_TX_START, a);
+    expected = (((time_of(a + 1) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) % TIME_MOD;
+    to_clock(a + 1 + tx_frame_clocks - 2);
+    wr_at(A_CMD, C_ABORT, b);
+    check(b == a + 1 + tx_frame_clocks, "testbench access clock prediction");
+    to_clock(b + 3);
+    check(tx_abort_clocks.size() == 0 && rx_abort_clocks.size() == 1,
+          "abort in the clock of done: no tx_cmd.abort");
+    expect_txs(R_SENT, expected, tx_octets, "abort in the clock of done");
+    clear_status();
+
+    // Abort in the clock of a delayed start, in the clock of its result, and in
+    // the clock of a refusal
+    for (int k = 0; k < 3; k++) begin
+      clear_logs();
+      tx_packets = (k == 2) ? 0 : 1;
+      b = cyc + 8;
+      tx_time = (((time_of(b + 30) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) %
+          TIME_MOD;
+      set_tx_time(tx_time);
+      wr_at(A_CMD, C_TX_START_AT, a);
+      check(a == b, "testbench access clock prediction");
+      delayed_target(tx_time, 16, a, s, lane);
+      check(s == b + 30 && lane == 0, "testbench start clock");
+      to_clock(s + (k > 0) - 2);
+      wr_at(A_CMD, C_ABORT, b);
+      check(b == s + (k > 0), "testbench access clock prediction");
+      to_clock(b + 3);
+      check(start_clocks.size() == 1 && start_clocks[0] == s, "delayed start before the abort");
+      if (k == 2) begin
+        check(tx_abort_clocks.size() == 0, "abort with a refusal: no tx_cmd.abort");
+        expect_txs(R_NO_PACKET, tx_time, 0, "abort in the clock of a refusal");
+      end else begin
+        check(tx_abort_clocks.size() == 1 && tx_abort_clocks[0] == b + 1,
+              "tx_cmd.abort after start");
+        expect_txs(R_ABORTED, tx_time, (k == 0) ? 0 : tx_octets,
+                   (k == 0) ? "abort in the start clock" : "abort in the result clock");
+      end
+    end
+    clear_status();
+
+    // Header error ends a continuous frame and listening resumes
+    bank.rx_continuous = 1'b1;
+    commit_now(bank);
+    wr(A_CMD, C_RX_START);
+    pulse(EV_ACQUIRED);
+    pulse(EV_HDR_ERR);
+    wait_clocks(1);
+    expect_state(ST_LISTEN, "continuous mode after a header error");
+    wr(A_CMD, C_RX_STOP);
+
+    // A TX command during the turnaround cancels it
+    bank.rx_continuous = 1'b0;
+    bank.turnaround_en = 1'b1;
+    bank.turnaround_delay = 24'd300;
+    commit_now(bank);
+    clear_logs();
+    tx_packets = 2;
+    wr_at(A_CMD, C_TX_START, a);
+    to_clock(a + tx_frame_clocks + 5);
+    expect_state(ST_TURN, "turnaround after the frame");
+    wr_at(A_CMD, C_TX_START, b);
+    to_clock(b + tx_frame_clocks + 5);
+    expect_state(ST_TURN, "turnaround after the second frame");
+    check(start_clocks.size() == 2 && start_clocks[1] == b + 1, "start during the turnaround");
+    check(rx_abort_clocks.size() == 0, "no receiver abort from a turnaround");
+    wr(A_CMD, C_RX_STOP);
+    expect_state(ST_IDLE, "RX_STOP during the turnaround");
+    check(arm_rise_clocks.size() == 0, "the receiver was never armed");
+    pop_txs();
+    pop_txs();
+    clear_status();
+  endtask
+
+  // ===========================================================================
+  // Test: random commands and events against the commit and record rules
+  // ===========================================================================
+  bit       rnd_on = 1'b0;
+  bit       rnd_tx_busy = 1'b0;
+  bit       rnd_tx_delayed = 1'b0;
+  bit       rnd_tx_started = 1'b0;
+  longint   rnd_tx_time = 0;
+  longint   rnd_sfd_time = 0;
+  bit       rnd_rx_frame = 1'b0;
+  bit       rnd_forbid = 1'b0;
+  mub_cfg_s rnd_cfg;
+  int       rnd_results                                                [$];
+  longint   rnd_times                                                  [$];
+  int       rnd_applied = 0;
+
+  wire      bus_cmd = apb_write_done && paddr[11:2] == A_CMD[11:2];
+  wire      bus_abort = bus_cmd && pwdata[4] && pstrb[0];
+  wire      bus_tx = bus_cmd && |pwdata[1:0] && pstrb[0] && !pwdata[4];
+
+  task automatic rnd_end_tx(input int result);
+    rnd_results.push_back(result);
+    rnd_times.push_back(rnd_tx_delayed ? (rnd_tx_time & 40'hFF_FFFF_FFC0) : rnd_sfd_time);
+    rnd_tx_busy = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rnd_on && rst_n) begin
+      // A change seen in this clock was applied in the previous one
+      if (cfg !== rnd_cfg) begin
+        check(!rnd_forbid, "random: commit applied inside a frame or with a start");
+        check(cfg.gen == rnd_cfg.gen + 8'd1, "random: generation steps by one");
+        rnd_applied++;
+      end
+      rnd_cfg = cfg;
+      check(!(tx_cmd.start && rx_cmd.arm), "random: start while the receiver is armed");
+      check(!(rf_tx_en && rf_rx_en), "random: both RF enables");
+
+      // Transmit frame bookkeeping, frame in progress through its ending clock
+      if (tx_cmd.drop && rnd_tx_busy) rnd_end_tx(R_LATE);
+      if (tx_cmd.start) begin
+        rnd_tx_started = 1'b1;
+        if (rnd_tx_delayed)
+          check(
+              ((dut_time >> 6) + 3 * TX_LATENCY + tx_cmd.lane) % SIDX_MOD ==
+                ((rnd_tx_time >> 6) - 2048 * longint'(cfg.n_rep + SFD_PAIRS) + SIDX_MOD) % SIDX_MOD,
+              "random: delayed start clock and lane");
+        else begin
+          check(tx_cmd.lane == 0, "random: immediate start on lane 0");
+          rnd_sfd_time = (((dut_time >> 6) + 3 * TX_LATENCY + 2048 * longint'(cfg.n_rep + SFD_PAIRS))
+                          << 6) % TIME_MOD;
+        end
+      end
+      rnd_forbid = rnd_tx_busy || rnd_rx_frame || acq_evt.acquired || tx_cmd.start || bus_tx;
+      if (rnd_tx_busy) begin
+        if (bus_abort) begin
+          if (tx_stat.done) rnd_end_tx(R_SENT);
+          else if (tx_stat.result_valid && tx_stat.result != TXR_OK && tx_stat.result != TXR_DROPPED)
+            rnd_end_tx(tx_stat.result == TXR_BAD_LEN ? R_BAD_LEN : R_NO_PACKET);
+          else rnd_end_tx(R_ABORTED);
+        end else if (tx_stat.done) rnd_end_tx(R_SENT);
+        else if (tx_stat.result_valid && tx_stat.result != TXR_OK && tx_stat.result != TXR_DROPPED)
+          rnd_end_tx(tx_stat.result == TXR_BAD_LEN ? R_BAD_LEN : R_NO_PACKET);
+      end
+
+      // Receive frame bookkeeping
+      if (rnd_rx_frame && (acq_evt.released || acq_evt.sfd_timeout || rx_evt.hdr_err))
+        rnd_rx_frame = 1'b0;
+      if (acq_evt.acquired && rx_cmd.arm) rnd_rx_frame = 1'b1;
+      if (bus_abort || bus_tx) rnd_rx_frame = 1'b0;
+    end
+  end
+
+  task automatic rnd_pop_all();
+    txs_rec_t r;
+    forever begin
+      read_txs(r);
+      if (!r.valid) break;
+      check(rnd_results.size() > 0, "random: record without a TX command");
+      if (rnd_results.size() > 0) begin
+        check(r.result == rnd_results[0], $sformatf(
+              "random: record result %0d, expected %0d", r.result, rnd_results[0]));
+        check(r.dac_time == rnd_times[0], $sformatf(
+              "random: record time 0x%010h, expected 0x%010h", r.dac_time, rnd_times[0]));
+        void'(rnd_results.pop_front());
+        void'(rnd_times.pop_front());
+      end
+      pop_txs();
+    end
+  endtask
+
+  task automatic test_random();
+    int       a;
+    int       action;
+    int       commands = 0;
+    tb_bank_t bank;
+
+    $display("test_random");
+    bank = random_bank();
+    bank.n_rep = 8'd16;
+    commit_now(bank);
+    rnd_cfg = cfg;
+    rnd_on  = 1'b1;
+    for (int i = 0; i < 2000; i++) begin
+      action = $urandom_range(0, 99);
+      if (action < 14 && !rnd_tx_busy) begin
+        tx_packets = $urandom_range(0, 2);
+        tx_bad_len = ($urandom_range(0, 9) == 0);
+        tx_frame_clocks = $urandom_range(5, 120);
+        rnd_tx_delayed = $urandom_range(0, 1);
+        rnd_tx_started = 1'b0;
+        if (rnd_tx_delayed) begin
+          // Start clock from 3 clocks behind to 150 ahead of the access clock
+          rnd_tx_time = (
+              (((time_of(cyc + 8) >> 6) + 3 * TX_LATENCY + 2048 * longint'(cfg.n_rep + SFD_PAIRS)) +
+               3 * longint'($urandom_range(0, 153)) - 9 + $urandom_range(0, 2)) << 6) % TIME_MOD;
+          rnd_tx_time = rnd_tx_time | $urandom_range(0, 63);
+          set_tx_time(rnd_tx_time);
+          wr_at(A_CMD, C_TX_START_AT, a);
+        end else begin
+          wr_at(A_CMD, C_TX_START, a);
+        end
+        rnd_tx_busy = 1'b1;
+        commands++;
+      end else if (action < 24) begin
+        wr(A_CMD, C_RX_START);
+      end else if (action < 28) begin
+        wr(A_CMD, C_RX_STOP);
+      end else if (action < 34) begin
+        wr(A_CMD, C_ABORT);
+      end else if (action < 44) begin
+        bank = random_bank();
+        bank.n_rep = 8'($urandom_range(16, 20));
+        bank.listen_timeout = ($urandom_range(0, 1)) ? 32'($urandom_range(1, 200)) : 32'd0;
+        bank.rx_continuous = $urandom_range(0, 1);
+        bank.rx_rearm = $urandom_range(0, 1);
+        bank.turnaround_en = $urandom_range(0, 1);
+        write_shadow(bank);
+        if ($urandom_range(0, 1)) wr(A_CMD, C_COMMIT);
+        else begin
+          set_commit_time((time_of(cyc) + 192 * longint'($urandom_range(0, 300
+                          )) - 192 * 20) % TIME_MOD);
+          wr(A_CMD, C_COMMIT_AT);
+        end
+      end else if (action < 64) begin
+        if (rx_cmd.arm && !rnd_rx_frame) pulse(EV_ACQUIRED);
+      end else if (action < 76) begin
+        if (rnd_rx_frame) begin
+          case ($urandom_range(
+              0, 3
+          ))
+            0: pulse(EV_SFD_TIMEOUT);
+            1: pulse(EV_HDR_ERR);
+            default: pulse(EV_RELEASED);
+          endcase
+        end
+      end else if (action < 82) begin
+        rnd_pop_all();
+      end else begin
+        wait_clocks($urandom_range(1, 60));
+      end
+    end
+
+    // Drain: end any frame, then every accepted command has left one record
+    wr(A_CMD, C_ABORT);
+    wait_clocks(5);
+    rnd_on = 1'b0;
+    rnd_pop_all();
+    check(rnd_results.size() == 0, $sformatf("random: %0d records missing", rnd_results.size()));
+    bit_check(A_ERROR, E_TXS_OVERFLOW, 1'b0, "random: no record lost");
+    check(rnd_applied > 0 && commands > 0, "random: the run applied commits and sent commands");
+    $display("random: %0d TX commands, %0d commits applied", commands, rnd_applied);
+    tx_bad_len = 1'b0;
+    tx_frame_clocks = TX_FRAME_CLOCKS;
+    clear_status();
+  endtask
+
+  // ===========================================================================
+  // Test: reset in traffic and the first access after reset
+  // ===========================================================================
+  task automatic test_reset();
+    tb_bank_t        bank;
+    logic     [31:0] data;
+    int              a;
+    int              k;
+
+    $display("test_reset");
+    bank = random_bank();
+    bank.rx_rearm = 1'b1;
+    commit_now(bank);
+    tx_packets = 3;
+    tx_frame_clocks = 200;
+    wr(A_CMD, C_TX_START);
+    write_shadow(random_bank());
+    wr(A_CMD, C_COMMIT);
+    wr(A_IRQ_ENABLE, 32'h3FF);
+    wr(A_DET_THRESHOLD, 32'h5555);
+    wait_clocks(5);
+
+    // Reset with an access phase in flight
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    pwrite  = 1'b0;
+    paddr   = A_ID;
+    penable = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      check(!pready, "no PREADY in reset");
+      @(negedge clk);
+      check(!irq && !rf_tx_en && !rf_rx_en && !rx_cmd.arm && tx_cmd == '0 && rx_cmd == '0,
+            "control outputs in reset");
+    end
+
+    // Release with the access phase still held, PREADY only from the next clock
+    rst_n = 1'b1;
+    k = cyc;
+    @(posedge clk);
+    check(!pready, "no PREADY in the clock in which reset rises");
+    @(posedge clk);
+    check(pready && !pslverr && prdata == 32'h4D55_4201,
+          "access completes in the first clock after reset");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    tx_packets = 0;
+    tx_frame_clocks = TX_FRAME_CLOCKS;
+    bank_model = reset_bank();
+    clear_logs();
+
+    // State after reset
+    check(cfg_matches(reset_bank(), cfg) && cfg.gen == 0, "o_cfg after reset");
+    check(live.det_threshold == 16'h0800, "o_live after reset");
+    rd_check(A_STATUS, 32'h0, "STATUS after reset");
+    rd_check(A_TXS_INFO, 32'h0, "TX status FIFO after reset");
+    rd_check(A_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
+    rd_check(A_FRAME_CFG, frame_word(reset_bank()), "FRAME_CFG after reset");
+    wait_clocks(5);
+    check(cfg_change_clocks.size() == 0, "the pending commit did not survive reset");
+
+    // Setup phase in the clock in which reset rises, access in the next clock
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_clocks(3);
+    rst_n   = 1'b1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = A_DET_THRESHOLD;
+    pwdata  = 32'h0000_4321;
+    pstrb   = 4'hF;
+    k = cyc;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr && cyc == k + 1, "write in the first clock after reset");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    rd_check(A_DET_THRESHOLD, 32'h0000_4321, "write in the first clock after reset landed");
+    wr(A_DET_THRESHOLD, 32'h0000_0800);
+
+    // Normal traffic after reset
+    tx_packets = 1;
+    clear_logs();
+    wr_at(A_CMD, C_TX_START, a);
+    to_clock(a + 2);
+    check(start_clocks.size() == 1 && start_clocks[0] == a + 1, "start after reset");
+    to_clock(a + tx_frame_clocks + 3);
+    pop_txs();
+    clear_status();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    string test_name;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    bank_model = reset_bank();
+    @(negedge clk);
+    wait_clocks(3);
+    rst_n = 1'b1;
+    wait_clocks(2);
+
+    if (test_name == "regs" || test_name == "all") test_regs();
+    if (test_name == "tx" || test_name == "all") begin
+      reset_dut();
+      test_tx();
+    end
+    if (test_name == "commit" || test_name == "all") begin
+      reset_dut();
+      test_commit();
+    end
+    if (test_name == "rx" || test_name == "all") begin
+      reset_dut();
+      test_rx();
+    end
+    if (test_name == "reset" || test_name == "all") begin
+      reset_dut();
+      test_reset();
+    end
+    if (test_name == "corner" || test_name == "all") begin
+      reset_dut();
+      test_corner();
+    end
+    if (test_name == "random" || test_name == "all") begin
+      reset_dut();
+      test_random();
+    end
+
+    wait_clocks(5);
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d checks failed", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,181 @@
+// =============================================================================
+// tb_host_pkg.sv : host register map as the testbench expects it
+// =============================================================================
+
+package tb_host_pkg;
+
+  // ===========================================================================
+  // Offsets
+  // ===========================================================================
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_CMD = 12'h004;
+  localparam logic [11:0] A_STATUS = 12'h008;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] A_ERROR = 12'h014;
+  localparam logic [11:0] A_TIME_LO = 12'h018;
+  localparam logic [11:0] A_TIME_HI = 12'h01C;
+  localparam logic [11:0] A_TIME_LOAD_LO = 12'h020;
+  localparam logic [11:0] A_TIME_LOAD_HI = 12'h024;
+  localparam logic [11:0] A_TX_TIME_LO = 12'h028;
+  localparam logic [11:0] A_TX_TIME_HI = 12'h02C;
+  localparam logic [11:0] A_COMMIT_TIME_LO = 12'h030;
+  localparam logic [11:0] A_COMMIT_TIME_HI = 12'h034;
+  localparam logic [11:0] A_RX_COUNTS = 12'h038;
+  localparam logic [11:0] A_RX_TS_LO = 12'h03C;
+  localparam logic [11:0] A_RX_TS_HI = 12'h040;
+  localparam logic [11:0] A_TXS_INFO = 12'h050;
+  localparam logic [11:0] A_TXS_TIME_LO = 12'h054;
+  localparam logic [11:0] A_TXS_TIME_HI = 12'h058;
+  localparam logic [11:0] A_TXS_ANT_TIME_LO = 12'h05C;
+  localparam logic [11:0] A_TXS_ANT_TIME_HI = 12'h060;
+  localparam logic [11:0] A_TXS_POP = 12'h064;
+  localparam logic [11:0] A_FRAME_CFG = 12'h080;
+  localparam logic [11:0] A_RF_CFG = 12'h084;
+  localparam logic [11:0] A_ANT_DELAY = 12'h088;
+  localparam logic [11:0] A_LISTEN_TIMEOUT = 12'h08C;
+  localparam logic [11:0] A_TURNAROUND = 12'h090;
+  localparam logic [11:0] A_ACT_BASE = 12'h0A0;
+  localparam logic [11:0] A_DET_THRESHOLD = 12'h0C0;
+  localparam logic [11:0] A_FP_CTRL = 12'h0C4;
+  localparam logic [11:0] A_AGC_CTRL = 12'h0C8;
+
+  // ===========================================================================
+  // Command, status and event bits
+  // ===========================================================================
+  localparam logic [31:0] C_TX_START = 32'h0000_0001;
+  localparam logic [31:0] C_TX_START_AT = 32'h0000_0002;
+  localparam logic [31:0] C_RX_START = 32'h0000_0004;
+  localparam logic [31:0] C_RX_STOP = 32'h0000_0008;
+  localparam logic [31:0] C_ABORT = 32'h0000_0010;
+  localparam logic [31:0] C_COMMIT = 32'h0000_0100;
+  localparam logic [31:0] C_COMMIT_AT = 32'h0000_0200;
+  localparam logic [31:0] C_TIME_LOAD = 32'h0001_0000;
+
+  localparam int ST_IDLE = 0;
+  localparam int ST_TX_WAIT = 1;
+  localparam int ST_TX_SEND = 2;
+  localparam int ST_TURN = 3;
+  localparam int ST_LISTEN = 4;
+  localparam int ST_RX_FRAME = 5;
+  localparam int ST_REARM = 6;
+
+  localparam int I_TX_DONE = 0;
+  localparam int I_TX_FAIL = 1;
+  localparam int I_RX_ACQ = 2;
+  localparam int I_RX_SFD = 3;
+  localparam int I_RX_DONE = 4;
+  localparam int I_RX_HDR_ERR = 5;
+  localparam int I_RX_TIMEOUT = 6;
+  localparam int I_COMMIT = 7;
+  localparam int I_ABORT = 8;
+  localparam int I_ERROR = 9;
+
+  localparam int E_TXS_OVERFLOW = 0;
+  localparam int E_CMD_IGNORED = 1;
+  localparam int E_RX_DROPPED = 2;
+  localparam int E_RX_CUT = 3;
+
+  localparam int R_SENT = 0;
+  localparam int R_LATE = 1;
+  localparam int R_NO_PACKET = 2;
+  localparam int R_BAD_LEN = 3;
+  localparam int R_ABORTED = 4;
+
+  // ===========================================================================
+  // Register table: address, writable bits, reset value, read-only flag
+  // ===========================================================================
+  typedef struct {
+    string       name;
+    logic [11:0] addr;
+    logic [31:0] mask;
+    logic [31:0] reset;
+    bit          read_only;
+  } reg_desc_t;
+
+  localparam int PLAIN_REGS = 15;
+
+  function automatic reg_desc_t plain_reg(input int index);
+    reg_desc_t table_[PLAIN_REGS];
+    table_[0]  = '{"FRAME_CFG", A_FRAME_CFG, 32'h7FFF_01F7, 32'h0810_0003, 1'b0};
+    table_[1]  = '{"RF_CFG", A_RF_CFG, 32'h0007_1F01, 32'h0000_0D00, 1'b0};
+    table_[2]  = '{"ANT_DELAY", A_ANT_DELAY, 32'hFFFF_FFFF, 32'h0, 1'b0};
+    table_[3]  = '{"LISTEN_TIMEOUT", A_LISTEN_TIMEOUT, 32'hFFFF_FFFF, 32'h0, 1'b0};
+    table_[4]  = '{"TURNAROUND", A_TURNAROUND, 32'h00FF_FFFF, 32'h0, 1'b0};
+    table_[5]  = '{"DET_THRESHOLD", A_DET_THRESHOLD, 32'h0000_FFFF, 32'h0000_0800, 1'b0};
+    table_[6]  = '{"FP_CTRL", A_FP_CTRL, 32'h0000_7FFF, 32'h0000_4040, 1'b0};
+    table_[7]  = '{"AGC_CTRL", A_AGC_CTRL, 32'h3F3F_FF01, 32'h2020_8001, 1'b0};
+    table_[8]  = '{"TIME_LOAD_LO", A_TIME_LOAD_LO, 32'hFFFF_FFFF, 32'h0, 1'b0};
+    table_[9]  = '{"TIME_LOAD_HI", A_TIME_LOAD_HI, 32'h0000_00FF, 32'h0, 1'b0};
+    table_[10] = '{"TX_TIME_LO", A_TX_TIME_LO, 32'hFFFF_FFFF, 32'h0, 1'b0};
+    table_[11] = '{"TX_TIME_HI", A_TX_TIME_HI, 32'h0000_00FF, 32'h0, 1'b0};
+    table_[12] = '{"COMMIT_TIME_LO", A_COMMIT_TIME_LO, 32'hFFFF_FFFF, 32'h0, 1'b0};
+    table_[13] = '{"COMMIT_TIME_HI", A_COMMIT_TIME_HI, 32'h0000_00FF, 32'h0, 1'b0};
+    table_[14] = '{"IRQ_ENABLE", A_IRQ_ENABLE, 32'h0000_03FF, 32'h0, 1'b0};
+    return table_[index];
+  endfunction
+
+  localparam int RO_REGS = 16;
+
+  function automatic logic [11:0] ro_addr(input int index);
+    logic [11:0] table_[RO_REGS];
+    table_ = '{
+        A_ID,
+        A_STATUS,
+        A_TIME_LO,
+        A_TIME_HI,
+        A_RX_TS_LO,
+        A_RX_TS_HI,
+        A_TXS_INFO,
+        A_TXS_TIME_LO,
+        A_TXS_TIME_HI,
+        A_TXS_ANT_TIME_LO,
+        A_TXS_ANT_TIME_HI,
+        A_ACT_BASE,
+        A_ACT_BASE + 12'h4,
+        A_ACT_BASE + 12'h8,
+        A_ACT_BASE + 12'hC,
+        A_ACT_BASE + 12'h10
+    };
+    return table_[index];
+  endfunction
+
+  // ===========================================================================
+  // Frame settings as software writes them
+  // ===========================================================================
+  typedef struct packed {
+    logic [2:0]  rate;
+    logic [4:0]  mhr_len;
+    logic [7:0]  n_rep;
+    logic [6:0]  n_cir;
+    logic        ant_sel;
+    logic [4:0]  carrier_ratio2;
+    logic        rx_continuous;
+    logic        rx_rearm;
+    logic        turnaround_en;
+    logic [15:0] ant_delay0;
+    logic [15:0] ant_delay1;
+    logic [31:0] listen_timeout;
+    logic [23:0] turnaround_delay;
+  } tb_bank_t;
+
+  function automatic tb_bank_t reset_bank();
+    tb_bank_t b;
+    b = '0;
+    b.rate = 3'd3;
+    b.n_rep = 8'd16;
+    b.n_cir = 7'd8;
+    b.carrier_ratio2 = 5'd13;
+    return b;
+  endfunction
+
+  function automatic logic [31:0] frame_word(input tb_bank_t b);
+    return 32'(b.rate) | (32'(b.mhr_len) << 4) | (32'(b.n_rep) << 16) | (32'(b.n_cir) << 24);
+  endfunction
+
+  function automatic logic [31:0] rf_word(input tb_bank_t b);
+    return 32'(b.ant_sel) | (32'(b.carrier_ratio2) << 8) | (32'(b.rx_continuous) << 16)
+      | (32'(b.rx_rearm) << 17) | (32'(b.turnaround_en) << 18);
+  endfunction
+
+endpackage

@@ -1,0 +1,492 @@
+// =============================================================================
+// mub_host_regs.sv : APB4 slave and host register file
+// =============================================================================
+
+module mub_host_regs
+  import mub_pkg::*;
+  import mub_reg_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    // PADDR bits 1:0 are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [11:0] i_paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
+    output logic        o_irq,
+
+    input logic           [TIME_W-1:0] i_time,
+    input mub_host_view_s              i_view,
+    input mub_host_evt_s               i_evt,
+    input logic                        i_pkt_ready,
+    // Shared event structs carry fields that only other units use
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mub_acq_evt_s                i_acq_evt,
+    input mub_rx_evt_s                 i_rx_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input mub_ts_s                     i_ts,
+
+    output mub_cfg_s        o_shadow,
+    output mub_live_s       o_live,
+    output mub_host_times_s o_times,
+    output mub_host_cmd_s   o_cmd
+);
+
+  // ===========================================================================
+  // Access phase
+  // ===========================================================================
+  logic        out_of_reset_r;
+  logic        access;
+  logic        wr_en;
+  logic        rd_en;
+  logic [11:0] addr;
+  logic [31:0] strb_mask;
+  logic [31:0] wdata_masked;
+  logic        addr_valid;
+  logic        addr_writable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_of_reset_r <= 1'b0;
+    else out_of_reset_r <= 1'b1;
+  end
+
+  // PREADY stays low in reset and in the clock in which reset is released
+  assign access = i_psel && i_penable && i_rst_n && out_of_reset_r;
+  assign addr = {i_paddr[11:2], 2'b00};
+  assign wr_en = access && i_pwrite && addr_valid && addr_writable;
+  assign rd_en = access && !i_pwrite && addr_valid;
+  assign strb_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
+  assign wdata_masked = i_pwdata & strb_mask;
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+  always_comb begin
+    addr_valid    = 1'b1;
+    addr_writable = 1'b0;
+    case (addr)
+      REG_ID, REG_STATUS, REG_TIME_LO, REG_TIME_HI, REG_RX_TS_LO, REG_RX_TS_HI,
+      REG_TXS_INFO, REG_TXS_TIME_LO, REG_TXS_TIME_HI, REG_TXS_ANT_TIME_LO,
+      REG_TXS_ANT_TIME_HI, REG_ACT_FRAME_CFG, REG_ACT_RF_CFG, REG_ACT_ANT_DELAY,
+      REG_ACT_LISTEN_TIMEOUT, REG_ACT_TURNAROUND:
+      addr_writable = 1'b0;
+      REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERROR, REG_TIME_LOAD_LO,
+      REG_TIME_LOAD_HI, REG_TX_TIME_LO, REG_TX_TIME_HI, REG_COMMIT_TIME_LO,
+      REG_COMMIT_TIME_HI, REG_RX_COUNTS, REG_TXS_POP, REG_FRAME_CFG, REG_RF_CFG,
+      REG_ANT_DELAY, REG_LISTEN_TIMEOUT, REG_TURNAROUND, REG_DET_THRESHOLD,
+      REG_FP_CTRL, REG_AGC_CTRL:
+      addr_writable = 1'b1;
+      default: addr_valid = 1'b0;
+    endcase
+  end
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] mask,
+                                        input logic [31:0] value);
+    return (old_value & ~mask) | (value & mask);
+  endfunction
+
+  function automatic logic wr_hit(input logic [11:0] a, input logic [11:0] reg_addr,
+                                  input logic en);
+    return en && (a == reg_addr);
+  endfunction
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+  logic        cmd_wr;
+  logic [31:0] cmd_bits;
+
+  assign cmd_wr   = wr_hit(addr, REG_CMD, wr_en);
+  assign cmd_bits = cmd_wr ? wdata_masked : 32'd0;
+
+  always_comb begin
+    o_cmd.tx_start    = cmd_bits[CMD_TX_START_BIT];
+    o_cmd.tx_start_at = cmd_bits[CMD_TX_START_AT_BIT];
+    o_cmd.rx_start    = cmd_bits[CMD_RX_START_BIT];
+    o_cmd.rx_stop     = cmd_bits[CMD_RX_STOP_BIT];
+    o_cmd.abort_all   = cmd_bits[CMD_ABORT_BIT];
+    o_cmd.commit      = cmd_bits[CMD_COMMIT_BIT];
+    o_cmd.commit_at   = cmd_bits[CMD_COMMIT_AT_BIT];
+    o_cmd.time_load   = cmd_bits[CMD_TIME_LOAD_BIT];
+    o_cmd.txs_pop     = wr_hit(addr, REG_TXS_POP, wr_en);
+  end
+
+  // ===========================================================================
+  // Plain read-write registers
+  // ===========================================================================
+  logic [31:0] frame_cfg_r;
+  logic [31:0] rf_cfg_r;
+  logic [31:0] ant_delay_r;
+  logic [31:0] listen_timeout_r;
+  logic [31:0] turnaround_r;
+  logic [31:0] det_threshold_r;
+  logic [31:0] fp_ctrl_r;
+  logic [31:0] agc_ctrl_r;
+  logic [31:0] time_load_lo_r;
+  logic [31:0] time_load_hi_r;
+  logic [31:0] tx_time_lo_r;
+  logic [31:0] tx_time_hi_r;
+  logic [31:0] commit_time_lo_r;
+  logic [31:0] commit_time_hi_r;
+  logic [31:0] irq_enable_r;
+
+  localparam logic [31:0] FRAME_CFG_MASK = field_mask(
+      FRAME_CFG_RATE_LSB, FRAME_CFG_RATE_W
+  ) | field_mask(
+      FRAME_CFG_MHR_LEN_LSB, FRAME_CFG_MHR_LEN_W
+  ) | field_mask(
+      FRAME_CFG_N_REP_LSB, FRAME_CFG_N_REP_W
+  ) | field_mask(
+      FRAME_CFG_N_CIR_LSB, FRAME_CFG_N_CIR_W
+  );
+  localparam logic [31:0] RF_CFG_MASK = field_mask(
+      RF_CFG_ANT_SEL_BIT, 1
+  ) | field_mask(
+      RF_CFG_CARRIER_RATIO2_LSB, RF_CFG_CARRIER_RATIO2_W
+  ) | field_mask(
+      RF_CFG_RX_CONTINUOUS_BIT, 1
+  ) | field_mask(
+      RF_CFG_RX_REARM_BIT, 1
+  ) | field_mask(
+      RF_CFG_TURNAROUND_EN_BIT, 1
+  );
+  localparam logic [31:0] TURN_MASK = field_mask(TURNAROUND_DELAY_LSB, TURNAROUND_DELAY_W);
+  localparam logic [31:0] DET_MASK = field_mask(DET_THRESHOLD_LSB, DET_THRESHOLD_W);
+  localparam logic [31:0] FP_CTRL_MASK = field_mask(
+      FP_FACTOR_LSB, FP_FACTOR_W
+  ) | field_mask(
+      FP_WINDOW_LSB, FP_WINDOW_W
+  );
+  localparam logic [31:0] AGC_CTRL_MASK = field_mask(
+      AGC_ENABLE_BIT, 1
+  ) | field_mask(
+      AGC_TARGET_LSB, AGC_TARGET_W
+  ) | field_mask(
+      AGC_BLANK_LSB, AGC_BLANK_W
+  ) | field_mask(
+      AGC_GAIN_MANUAL_LSB, AGC_GAIN_MANUAL_W
+  );
+  localparam logic [31:0] HI_MASK = field_mask(TIME_HI_LSB, TIME_HI_W);
+  localparam logic [31:0] IRQ_MASK = field_mask(0, IRQ_BITS);
+
+  localparam logic [31:0] FRAME_CFG_RST =
+    (32'(RST_RATE) << FRAME_CFG_RATE_LSB) | (32'(RST_MHR_LEN) << FRAME_CFG_MHR_LEN_LSB) |
+    (32'(RST_N_REP) << FRAME_CFG_N_REP_LSB) | (32'(RST_N_CIR) << FRAME_CFG_N_CIR_LSB);
+  localparam logic [31:0] RF_CFG_RST = 32'(RST_CARRIER_RATIO2) << RF_CFG_CARRIER_RATIO2_LSB;
+  localparam logic [31:0] FP_CTRL_RST =
+    (32'(RST_FP_FACTOR) << FP_FACTOR_LSB) | (32'(RST_FP_WINDOW) << FP_WINDOW_LSB);
+  localparam logic [31:0] AGC_CTRL_RST =
+    (32'(RST_AGC_ENABLE) << AGC_ENABLE_BIT) | (32'(RST_AGC_TARGET) << AGC_TARGET_LSB) |
+    (32'(RST_AGC_BLANK) << AGC_BLANK_LSB) | (32'(RST_GAIN_MANUAL) << AGC_GAIN_MANUAL_LSB);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_cfg_r      <= FRAME_CFG_RST;
+      rf_cfg_r         <= RF_CFG_RST;
+      ant_delay_r      <= 32'd0;
+      listen_timeout_r <= 32'd0;
+      turnaround_r     <= 32'd0;
+      det_threshold_r  <= 32'(RST_DET_THRESHOLD);
+      fp_ctrl_r        <= FP_CTRL_RST;
+      agc_ctrl_r       <= AGC_CTRL_RST;
+      time_load_lo_r   <= 32'd0;
+      time_load_hi_r   <= 32'd0;
+      tx_time_lo_r     <= 32'd0;
+      tx_time_hi_r     <= 32'd0;
+      commit_time_lo_r <= 32'd0;
+      commit_time_hi_r <= 32'd0;
+      irq_enable_r     <= 32'd0;
+    end else if (wr_en) begin
+      case (addr)
+        REG_FRAME_CFG: frame_cfg_r <= merge(frame_cfg_r, strb_mask & FRAME_CFG_MASK, i_pwdata);
+        REG_RF_CFG: rf_cfg_r <= merge(rf_cfg_r, strb_mask & RF_CFG_MASK, i_pwdata);
+        REG_ANT_DELAY: ant_delay_r <= merge(ant_delay_r, strb_mask, i_pwdata);
+        REG_LISTEN_TIMEOUT: listen_timeout_r <= merge(listen_timeout_r, strb_mask, i_pwdata);
+        REG_TURNAROUND: turnaround_r <= merge(turnaround_r, strb_mask & TURN_MASK, i_pwdata);
+        REG_DET_THRESHOLD:
+        det_threshold_r <= merge(det_threshold_r, strb_mask & DET_MASK, i_pwdata);
+        REG_FP_CTRL: fp_ctrl_r <= merge(fp_ctrl_r, strb_mask & FP_CTRL_MASK, i_pwdata);
+        REG_AGC_CTRL: agc_ctrl_r <= merge(agc_ctrl_r, strb_mask & AGC_CTRL_MASK, i_pwdata);
+        REG_TIME_LOAD_LO: time_load_lo_r <= merge(time_load_lo_r, strb_mask, i_pwdata);
+        REG_TIME_LOAD_HI: time_load_hi_r <= merge(time_load_hi_r, strb_mask & HI_MASK, i_pwdata);
+        REG_TX_TIME_LO: tx_time_lo_r <= merge(tx_time_lo_r, strb_mask, i_pwdata);
+        REG_TX_TIME_HI: tx_time_hi_r <= merge(tx_time_hi_r, strb_mask & HI_MASK, i_pwdata);
+        REG_COMMIT_TIME_LO: commit_time_lo_r <= merge(commit_time_lo_r, strb_mask, i_pwdata);
+        REG_COMMIT_TIME_HI:
+        commit_time_hi_r <= merge(commit_time_hi_r, strb_mask & HI_MASK, i_pwdata);
+        REG_IRQ_ENABLE: irq_enable_r <= merge(irq_enable_r, strb_mask & IRQ_MASK, i_pwdata);
+        default: ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Shadow bank, live settings and times
+  // ===========================================================================
+  always_comb begin
+    o_shadow                  = '0;
+    o_shadow.rate             = frame_cfg_r[FRAME_CFG_RATE_LSB+:FRAME_CFG_RATE_W];
+    o_shadow.mhr_len          = frame_cfg_r[FRAME_CFG_MHR_LEN_LSB+:FRAME_CFG_MHR_LEN_W];
+    o_shadow.n_rep            = frame_cfg_r[FRAME_CFG_N_REP_LSB+:FRAME_CFG_N_REP_W];
+    o_shadow.n_cir            = frame_cfg_r[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W];
+    o_shadow.ant_sel          = rf_cfg_r[RF_CFG_ANT_SEL_BIT];
+    o_shadow.carrier_ratio2   = rf_cfg_r[RF_CFG_CARRIER_RATIO2_LSB+:RF_CFG_CARRIER_RATIO2_W];
+    o_shadow.rx_continuous    = rf_cfg_r[RF_CFG_RX_CONTINUOUS_BIT];
+    o_shadow.rx_rearm         = rf_cfg_r[RF_CFG_RX_REARM_BIT];
+    o_shadow.turnaround_en    = rf_cfg_r[RF_CFG_TURNAROUND_EN_BIT];
+    o_shadow.ant_delay0       = ant_delay_r[ANT_DELAY0_LSB+:ANT_DELAY0_W];
+    o_shadow.ant_delay1       = ant_delay_r[ANT_DELAY1_LSB+:ANT_DELAY1_W];
+    o_shadow.listen_timeout   = listen_timeout_r[LISTEN_TIMEOUT_LSB+:LISTEN_TIMEOUT_W];
+    o_shadow.turnaround_delay = turnaround_r[TURNAROUND_DELAY_LSB+:TURNAROUND_DELAY_W];
+
+    o_live.det_threshold      = det_threshold_r[DET_THRESHOLD_LSB+:DET_THRESHOLD_W];
+    o_live.fp_factor          = fp_ctrl_r[FP_FACTOR_LSB+:FP_FACTOR_W];
+    o_live.fp_window          = fp_ctrl_r[FP_WINDOW_LSB+:FP_WINDOW_W];
+    o_live.agc_enable         = agc_ctrl_r[AGC_ENABLE_BIT];
+    o_live.agc_target         = agc_ctrl_r[AGC_TARGET_LSB+:AGC_TARGET_W];
+    o_live.agc_blank          = agc_ctrl_r[AGC_BLANK_LSB+:AGC_BLANK_W];
+    o_live.gain_manual        = agc_ctrl_r[AGC_GAIN_MANUAL_LSB+:AGC_GAIN_MANUAL_W];
+
+    o_times.time_load         = {time_load_hi_r[TIME_HI_W-1:0], time_load_lo_r[31:6]};
+    o_times.tx_time           = {tx_time_hi_r[TIME_HI_W-1:0], tx_time_lo_r[31:6]};
+    o_times.commit_time       = {commit_time_hi_r[TIME_HI_W-1:0], commit_time_lo_r[31:6]};
+  end
+
+  // ===========================================================================
+  // Interrupt status and errors
+  // ===========================================================================
+  logic [  IRQ_BITS-1:0] irq_status_r;
+  logic [  IRQ_BITS-1:0] irq_set;
+  logic [  IRQ_BITS-1:0] irq_clear;
+  logic [ERROR_BITS-1:0] error_r;
+  logic [ERROR_BITS-1:0] error_set;
+  logic [ERROR_BITS-1:0] error_clear;
+
+  always_comb begin
+    error_set = '0;
+    error_set[ERROR_TXS_OVERFLOW_BIT] = i_evt.txs_overflow;
+    error_set[ERROR_CMD_IGNORED_BIT] = i_evt.cmd_ignored;
+    error_set[ERROR_RX_DROPPED_BIT] = i_rx_evt.dropped;
+    error_set[ERROR_RX_CUT_BIT] = i_rx_evt.cut;
+
+    irq_set = '0;
+    irq_set[IRQ_TX_DONE_BIT] = i_evt.tx_done;
+    irq_set[IRQ_TX_FAIL_BIT] = i_evt.tx_fail;
+    irq_set[IRQ_RX_ACQ_BIT] = i_acq_evt.acquired;
+    irq_set[IRQ_RX_SFD_BIT] = i_acq_evt.sfd_found;
+    irq_set[IRQ_RX_DONE_BIT] = i_rx_evt.frame_done;
+    irq_set[IRQ_RX_HDR_ERR_BIT] = i_rx_evt.hdr_err;
+    irq_set[IRQ_RX_TIMEOUT_BIT] = i_evt.rx_timeout;
+    irq_set[IRQ_COMMIT_BIT] = i_evt.commit;
+    irq_set[IRQ_ABORT_BIT] = i_evt.aborted;
+    irq_set[IRQ_ERROR_BIT] = |error_set;
+
+    irq_clear = wr_hit(addr, REG_IRQ_STATUS, wr_en) ? wdata_masked[IRQ_BITS-1:0] : '0;
+    error_clear = wr_hit(addr, REG_ERROR, wr_en) ? wdata_masked[ERROR_BITS-1:0] : '0;
+  end
+
+  // A bit that is set and cleared in one clock stays set, so no event is lost
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      error_r      <= '0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
+      error_r      <= (error_r & ~error_clear) | error_set;
+    end
+  end
+
+  assign o_irq = |(irq_status_r & irq_enable_r[IRQ_BITS-1:0]);
+
+  // ===========================================================================
+  // Receive counters and timestamp
+  // ===========================================================================
+  logic [      RX_COUNTS_FRAMES_W-1:0] frames_r;
+  logic [  RX_COUNTS_HDR_ERRORS_W-1:0] hdr_errors_r;
+  logic [RX_COUNTS_FALSE_ALARMS_W-1:0] false_alarms_r;
+  logic [       RX_COUNTS_DROPS_W-1:0] drops_r;
+  logic                                counts_wr;
+  logic [                  TIME_W-1:0] rx_ts_r;
+  logic                                rx_ts_invalid_r;
+  logic [       RX_TS_FP_OFFSET_W-1:0] rx_ts_offset_r;
+
+  // Saturating count, restarted by a clear that lands with its event
+  function automatic logic [7:0] count_next(input logic [7:0] count, input logic event_in,
+                                            input logic clear);
+    if (clear) return 8'(event_in);
+    if (event_in && (count != 8'hFF)) return count + 8'd1;
+    return count;
+  endfunction
+
+  assign counts_wr = wr_hit(addr, REG_RX_COUNTS, wr_en);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_r        <= '0;
+      hdr_errors_r    <= '0;
+      false_alarms_r  <= '0;
+      drops_r         <= '0;
+      rx_ts_r         <= '0;
+      rx_ts_invalid_r <= 1'b0;
+      rx_ts_offset_r  <= '0;
+    end else begin
+      frames_r <= count_next(
+          frames_r, i_rx_evt.frame_done, counts_wr && i_pstrb[RX_COUNTS_FRAMES_LSB/8]
+      );
+      hdr_errors_r <= count_next(
+          hdr_errors_r, i_rx_evt.hdr_err, counts_wr && i_pstrb[RX_COUNTS_HDR_ERRORS_LSB/8]
+      );
+      false_alarms_r <= count_next(
+          false_alarms_r, i_acq_evt.sfd_timeout, counts_wr && i_pstrb[RX_COUNTS_FALSE_ALARMS_LSB/8]
+      );
+      drops_r <= count_next(drops_r, i_rx_evt.dropped, counts_wr && i_pstrb[RX_COUNTS_DROPS_LSB/8]);
+      if (i_ts.valid) begin
+        rx_ts_r         <= i_ts.ts;
+        rx_ts_invalid_r <= i_ts.invalid;
+        rx_ts_offset_r  <= i_ts.fp_offset;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+  logic [TIME_HI_W-1:0] time_hi_snap_r;
+  logic [         31:0] rdata;
+  logic [         31:0] status_word;
+  logic [         31:0] txs_info_word;
+  logic [   SIDX_W+5:0] txs_time;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) time_hi_snap_r <= '0;
+    else if (rd_en && (addr == REG_TIME_LO)) time_hi_snap_r <= i_time[TIME_W-1:32];
+  end
+
+  // The generation is read through STATUS, not through the bank words
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] bank_word(input mub_cfg_s bank, input logic [11:0] offset);
+    logic [31:0] word;
+    word = '0;
+    case (offset)
+      REG_FRAME_CFG: begin
+        word[FRAME_CFG_RATE_LSB+:FRAME_CFG_RATE_W]       = bank.rate;
+        word[FRAME_CFG_MHR_LEN_LSB+:FRAME_CFG_MHR_LEN_W] = bank.mhr_len;
+        word[FRAME_CFG_N_REP_LSB+:FRAME_CFG_N_REP_W]     = bank.n_rep;
+        word[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W]     = bank.n_cir;
+      end
+      REG_RF_CFG: begin
+        word[RF_CFG_ANT_SEL_BIT]                                 = bank.ant_sel;
+        word[RF_CFG_CARRIER_RATIO2_LSB+:RF_CFG_CARRIER_RATIO2_W] = bank.carrier_ratio2;
+        word[RF_CFG_RX_CONTINUOUS_BIT]                           = bank.rx_continuous;
+        word[RF_CFG_RX_REARM_BIT]                                = bank.rx_rearm;
+        word[RF_CFG_TURNAROUND_EN_BIT]                           = bank.turnaround_en;
+      end
+      REG_ANT_DELAY:      word = {bank.ant_delay1, bank.ant_delay0};
+      REG_LISTEN_TIMEOUT: word = bank.listen_timeout;
+      REG_TURNAROUND:     word[TURNAROUND_DELAY_LSB+:TURNAROUND_DELAY_W] = bank.turnaround_delay;
+      default:            ;
+    endcase
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    status_word                                           = '0;
+    status_word[STATUS_STATE_LSB+:STATUS_STATE_W]         = i_view.state;
+    status_word[STATUS_PKT_READY_BIT]                     = i_pkt_ready;
+    status_word[STATUS_PENDING_BIT]                       = i_view.pending;
+    status_word[STATUS_TIMED_BIT]                         = i_view.timed;
+    status_word[STATUS_GEN_LSB+:STATUS_GEN_W]             = i_view.active.gen;
+    status_word[STATUS_TXS_COUNT_LSB+:STATUS_TXS_COUNT_W] = i_view.txs_count;
+    status_word[STATUS_RF_TX_EN_BIT]                      = i_view.rf_tx_en;
+    status_word[STATUS_RF_RX_EN_BIT]                      = i_view.rf_rx_en;
+
+    txs_info_word                                         = '0;
+    txs_info_word[TXS_VALID_BIT]                          = (i_view.txs_count != 4'd0);
+    txs_info_word[TXS_RESULT_LSB+:TXS_RESULT_W]           = i_view.txs_head.result;
+    txs_info_word[TXS_ANT_BIT]                            = i_view.txs_head.ant;
+    txs_info_word[TXS_GEN_LSB+:TXS_GEN_W]                 = i_view.txs_head.gen;
+    txs_info_word[TXS_OCTETS_LSB+:TXS_OCTETS_W]           = i_view.txs_head.octets;
+    txs_info_word[TXS_COUNT_LSB+:TXS_COUNT_W]             = i_view.txs_count;
+    txs_time                                              = {i_view.txs_head.sfd_sidx, 6'd0};
+
+    case (addr)
+      REG_ID:                 rdata = ID_VALUE;
+      REG_STATUS:             rdata = status_word;
+      REG_IRQ_STATUS:         rdata = 32'(irq_status_r);
+      REG_IRQ_ENABLE:         rdata = irq_enable_r;
+      REG_ERROR:              rdata = 32'(error_r);
+      REG_TIME_LO:            rdata = i_time[31:0];
+      REG_TIME_HI:            rdata = 32'(time_hi_snap_r);
+      REG_TIME_LOAD_LO:       rdata = time_load_lo_r;
+      REG_TIME_LOAD_HI:       rdata = time_load_hi_r;
+      REG_TX_TIME_LO:         rdata = tx_time_lo_r;
+      REG_TX_TIME_HI:         rdata = tx_time_hi_r;
+      REG_COMMIT_TIME_LO:     rdata = commit_time_lo_r;
+      REG_COMMIT_TIME_HI:     rdata = commit_time_hi_r;
+      REG_RX_COUNTS: begin
+        rdata                                                       = '0;
+        rdata[RX_COUNTS_FRAMES_LSB+:RX_COUNTS_FRAMES_W]             = frames_r;
+        rdata[RX_COUNTS_HDR_ERRORS_LSB+:RX_COUNTS_HDR_ERRORS_W]     = hdr_errors_r;
+        rdata[RX_COUNTS_FALSE_ALARMS_LSB+:RX_COUNTS_FALSE_ALARMS_W] = false_alarms_r;
+        rdata[RX_COUNTS_DROPS_LSB+:RX_COUNTS_DROPS_W]               = drops_r;
+      end
+      REG_RX_TS_LO:           rdata = rx_ts_r[31:0];
+      REG_RX_TS_HI: begin
+        rdata                                         = 32'(rx_ts_r[TIME_W-1:32]);
+        rdata[RX_TS_INVALID_BIT]                      = rx_ts_invalid_r;
+        rdata[RX_TS_FP_OFFSET_LSB+:RX_TS_FP_OFFSET_W] = rx_ts_offset_r;
+      end
+      REG_TXS_INFO:           rdata = txs_info_word;
+      REG_TXS_TIME_LO:        rdata = txs_time[31:0];
+      REG_TXS_TIME_HI:        rdata = 32'(txs_time[TIME_W-1:32]);
+      REG_TXS_ANT_TIME_LO:    rdata = i_view.txs_head.ant_time[31:0];
+      REG_TXS_ANT_TIME_HI:    rdata = 32'(i_view.txs_head.ant_time[TIME_W-1:32]);
+      REG_FRAME_CFG:          rdata = frame_cfg_r;
+      REG_RF_CFG:             rdata = rf_cfg_r;
+      REG_ANT_DELAY:          rdata = ant_delay_r;
+      REG_LISTEN_TIMEOUT:     rdata = listen_timeout_r;
+      REG_TURNAROUND:         rdata = turnaround_r;
+      REG_ACT_FRAME_CFG:      rdata = bank_word(i_view.active, REG_FRAME_CFG);
+      REG_ACT_RF_CFG:         rdata = bank_word(i_view.active, REG_RF_CFG);
+      REG_ACT_ANT_DELAY:      rdata = bank_word(i_view.active, REG_ANT_DELAY);
+      REG_ACT_LISTEN_TIMEOUT: rdata = bank_word(i_view.active, REG_LISTEN_TIMEOUT);
+      REG_ACT_TURNAROUND:     rdata = bank_word(i_view.active, REG_TURNAROUND);
+      REG_DET_THRESHOLD:      rdata = det_threshold_r;
+      REG_FP_CTRL:            rdata = fp_ctrl_r;
+      REG_AGC_CTRL:           rdata = agc_ctrl_r;
+      default:                rdata = 32'd0;
+    endcase
+  end
+
+  // ===========================================================================
+  // APB response
+  // ===========================================================================
+  assign o_pready  = access;
+  assign o_pslverr = access && (!addr_valid || (i_pwrite && !addr_writable));
+  assign o_prdata  = rd_en ? rdata : 32'd0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_ready_in_access :
+  assert property (@(posedge i_clk) o_pready |-> i_psel && i_penable);
+  a_err_with_ready :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+  a_prot_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel |-> !$isunknown(i_pprot));
+  a_no_write_on_error :
+  assert property (@(posedge i_clk) o_pslverr |-> !wr_en);
+
+endmodule

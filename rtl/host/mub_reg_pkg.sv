@@ -1,0 +1,296 @@
+// =============================================================================
+// mub_reg_pkg.sv : host register offsets, fields and private types
+// =============================================================================
+
+package mub_reg_pkg;
+
+  import mub_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Register offsets (byte addresses)
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CMD = 12'h004;
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] REG_ERROR = 12'h014;
+  localparam logic [11:0] REG_TIME_LO = 12'h018;
+  localparam logic [11:0] REG_TIME_HI = 12'h01C;
+  localparam logic [11:0] REG_TIME_LOAD_LO = 12'h020;
+  localparam logic [11:0] REG_TIME_LOAD_HI = 12'h024;
+  localparam logic [11:0] REG_TX_TIME_LO = 12'h028;
+  localparam logic [11:0] REG_TX_TIME_HI = 12'h02C;
+  localparam logic [11:0] REG_COMMIT_TIME_LO = 12'h030;
+  localparam logic [11:0] REG_COMMIT_TIME_HI = 12'h034;
+  localparam logic [11:0] REG_RX_COUNTS = 12'h038;
+  localparam logic [11:0] REG_RX_TS_LO = 12'h03C;
+  localparam logic [11:0] REG_RX_TS_HI = 12'h040;
+  localparam logic [11:0] REG_TXS_INFO = 12'h050;
+  localparam logic [11:0] REG_TXS_TIME_LO = 12'h054;
+  localparam logic [11:0] REG_TXS_TIME_HI = 12'h058;
+  localparam logic [11:0] REG_TXS_ANT_TIME_LO = 12'h05C;
+  localparam logic [11:0] REG_TXS_ANT_TIME_HI = 12'h060;
+  localparam logic [11:0] REG_TXS_POP = 12'h064;
+  localparam logic [11:0] REG_FRAME_CFG = 12'h080;
+  localparam logic [11:0] REG_RF_CFG = 12'h084;
+  localparam logic [11:0] REG_ANT_DELAY = 12'h088;
+  localparam logic [11:0] REG_LISTEN_TIMEOUT = 12'h08C;
+  localparam logic [11:0] REG_TURNAROUND = 12'h090;
+  localparam logic [11:0] REG_ACT_FRAME_CFG = 12'h0A0;
+  localparam logic [11:0] REG_ACT_RF_CFG = 12'h0A4;
+  localparam logic [11:0] REG_ACT_ANT_DELAY = 12'h0A8;
+  localparam logic [11:0] REG_ACT_LISTEN_TIMEOUT = 12'h0AC;
+  localparam logic [11:0] REG_ACT_TURNAROUND = 12'h0B0;
+  localparam logic [11:0] REG_DET_THRESHOLD = 12'h0C0;
+  localparam logic [11:0] REG_FP_CTRL = 12'h0C4;
+  localparam logic [11:0] REG_AGC_CTRL = 12'h0C8;
+
+  localparam logic [31:0] ID_VALUE = 32'h4D55_4201;
+
+  // ---------------------------------------------------------------------------
+  // Field positions
+  // ---------------------------------------------------------------------------
+  // CMD
+  localparam int CMD_TX_START_BIT = 0;
+  localparam int CMD_TX_START_AT_BIT = 1;
+  localparam int CMD_RX_START_BIT = 2;
+  localparam int CMD_RX_STOP_BIT = 3;
+  localparam int CMD_ABORT_BIT = 4;
+  localparam int CMD_COMMIT_BIT = 8;
+  localparam int CMD_COMMIT_AT_BIT = 9;
+  localparam int CMD_TIME_LOAD_BIT = 16;
+
+  // STATUS
+  localparam int STATUS_STATE_LSB = 0;
+  localparam int STATUS_STATE_W = 3;
+  localparam int STATUS_PKT_READY_BIT = 3;
+  localparam int STATUS_PENDING_BIT = 4;
+  localparam int STATUS_TIMED_BIT = 5;
+  localparam int STATUS_GEN_LSB = 8;
+  localparam int STATUS_GEN_W = 8;
+  localparam int STATUS_TXS_COUNT_LSB = 16;
+  localparam int STATUS_TXS_COUNT_W = 4;
+  localparam int STATUS_RF_TX_EN_BIT = 20;
+  localparam int STATUS_RF_RX_EN_BIT = 21;
+
+  // IRQ_STATUS and IRQ_ENABLE
+  localparam int IRQ_TX_DONE_BIT = 0;
+  localparam int IRQ_TX_FAIL_BIT = 1;
+  localparam int IRQ_RX_ACQ_BIT = 2;
+  localparam int IRQ_RX_SFD_BIT = 3;
+  localparam int IRQ_RX_DONE_BIT = 4;
+  localparam int IRQ_RX_HDR_ERR_BIT = 5;
+  localparam int IRQ_RX_TIMEOUT_BIT = 6;
+  localparam int IRQ_COMMIT_BIT = 7;
+  localparam int IRQ_ABORT_BIT = 8;
+  localparam int IRQ_ERROR_BIT = 9;
+  localparam int IRQ_BITS = 10;
+
+  // ERROR
+  localparam int ERROR_TXS_OVERFLOW_BIT = 0;
+  localparam int ERROR_CMD_IGNORED_BIT = 1;
+  localparam int ERROR_RX_DROPPED_BIT = 2;
+  localparam int ERROR_RX_CUT_BIT = 3;
+  localparam int ERROR_BITS = 4;
+
+  // Upper time words (TIME_HI, TIME_LOAD_HI, TX_TIME_HI, COMMIT_TIME_HI, TXS_*_HI)
+  localparam int TIME_HI_LSB = 0;
+  localparam int TIME_HI_W = 8;
+
+  // RX_COUNTS
+  localparam int RX_COUNTS_FRAMES_LSB = 0;
+  localparam int RX_COUNTS_FRAMES_W = 8;
+  localparam int RX_COUNTS_HDR_ERRORS_LSB = 8;
+  localparam int RX_COUNTS_HDR_ERRORS_W = 8;
+  localparam int RX_COUNTS_FALSE_ALARMS_LSB = 16;
+  localparam int RX_COUNTS_FALSE_ALARMS_W = 8;
+  localparam int RX_COUNTS_DROPS_LSB = 24;
+  localparam int RX_COUNTS_DROPS_W = 8;
+
+  // RX_TS_HI
+  localparam int RX_TS_INVALID_BIT = 8;
+  localparam int RX_TS_FP_OFFSET_LSB = 16;
+  localparam int RX_TS_FP_OFFSET_W = 16;
+
+  // TXS_INFO
+  localparam int TXS_VALID_BIT = 0;
+  localparam int TXS_RESULT_LSB = 1;
+  localparam int TXS_RESULT_W = 3;
+  localparam int TXS_ANT_BIT = 4;
+  localparam int TXS_GEN_LSB = 8;
+  localparam int TXS_GEN_W = 8;
+  localparam int TXS_OCTETS_LSB = 16;
+  localparam int TXS_OCTETS_W = 11;
+  localparam int TXS_COUNT_LSB = 28;
+  localparam int TXS_COUNT_W = 4;
+
+  // FRAME_CFG
+  localparam int FRAME_CFG_RATE_LSB = 0;
+  localparam int FRAME_CFG_RATE_W = 3;
+  localparam int FRAME_CFG_MHR_LEN_LSB = 4;
+  localparam int FRAME_CFG_MHR_LEN_W = 5;
+  localparam int FRAME_CFG_N_REP_LSB = 16;
+  localparam int FRAME_CFG_N_REP_W = 8;
+  localparam int FRAME_CFG_N_CIR_LSB = 24;
+  localparam int FRAME_CFG_N_CIR_W = 7;
+
+  // RF_CFG
+  localparam int RF_CFG_ANT_SEL_BIT = 0;
+  localparam int RF_CFG_CARRIER_RATIO2_LSB = 8;
+  localparam int RF_CFG_CARRIER_RATIO2_W = 5;
+  localparam int RF_CFG_RX_CONTINUOUS_BIT = 16;
+  localparam int RF_CFG_RX_REARM_BIT = 17;
+  localparam int RF_CFG_TURNAROUND_EN_BIT = 18;
+
+  // ANT_DELAY
+  localparam int ANT_DELAY0_LSB = 0;
+  localparam int ANT_DELAY0_W = 16;
+  localparam int ANT_DELAY1_LSB = 16;
+  localparam int ANT_DELAY1_W = 16;
+
+  // LISTEN_TIMEOUT
+  localparam int LISTEN_TIMEOUT_LSB = 0;
+  localparam int LISTEN_TIMEOUT_W = 32;
+
+  // TURNAROUND
+  localparam int TURNAROUND_DELAY_LSB = 0;
+  localparam int TURNAROUND_DELAY_W = 24;
+
+  // DET_THRESHOLD
+  localparam int DET_THRESHOLD_LSB = 0;
+  localparam int DET_THRESHOLD_W = 16;
+
+  // FP_CTRL
+  localparam int FP_FACTOR_LSB = 0;
+  localparam int FP_FACTOR_W = 8;
+  localparam int FP_WINDOW_LSB = 8;
+  localparam int FP_WINDOW_W = 7;
+
+  // AGC_CTRL
+  localparam int AGC_ENABLE_BIT = 0;
+  localparam int AGC_TARGET_LSB = 8;
+  localparam int AGC_TARGET_W = 8;
+  localparam int AGC_BLANK_LSB = 16;
+  localparam int AGC_BLANK_W = 6;
+  localparam int AGC_GAIN_MANUAL_LSB = 24;
+  localparam int AGC_GAIN_MANUAL_W = 6;
+
+  function automatic logic [31:0] field_mask(input int lsb, input int width);
+    return ((32'd1 << width) - 32'd1) << lsb;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset values
+  // ---------------------------------------------------------------------------
+  localparam logic [2:0] RST_RATE = 3'd3;
+  localparam logic [4:0] RST_MHR_LEN = 5'd0;
+  localparam logic [7:0] RST_N_REP = 8'd16;
+  localparam logic [6:0] RST_N_CIR = 7'd8;
+  localparam logic [4:0] RST_CARRIER_RATIO2 = 5'd13;
+  localparam logic [15:0] RST_DET_THRESHOLD = 16'h0800;
+  localparam logic [7:0] RST_FP_FACTOR = 8'h40;
+  localparam logic [6:0] RST_FP_WINDOW = 7'd64;
+  localparam logic RST_AGC_ENABLE = 1'b1;
+  localparam logic [7:0] RST_AGC_TARGET = 8'd128;
+  localparam logic [5:0] RST_AGC_BLANK = 6'd32;
+  localparam logic [5:0] RST_GAIN_MANUAL = 6'd32;
+
+  localparam mub_cfg_s RST_BANK = '{
+      gen: 8'd0,
+      rate: RST_RATE,
+      mhr_len: RST_MHR_LEN,
+      n_rep: RST_N_REP,
+      n_cir: RST_N_CIR,
+      ant_sel: 1'b0,
+      ant_delay0: 16'd0,
+      ant_delay1: 16'd0,
+      listen_timeout: 32'd0,
+      carrier_ratio2: RST_CARRIER_RATIO2,
+      rx_continuous: 1'b0,
+      rx_rearm: 1'b0,
+      turnaround_en: 1'b0,
+      turnaround_delay: 24'd0
+  };
+
+  // ---------------------------------------------------------------------------
+  // Sequencer states (STATUS.STATE)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    SEQ_IDLE     = 3'd0,
+    SEQ_TX_WAIT  = 3'd1,
+    SEQ_TX_SEND  = 3'd2,
+    SEQ_TURN     = 3'd3,
+    SEQ_LISTEN   = 3'd4,
+    SEQ_RX_FRAME = 3'd5,
+    SEQ_REARM    = 3'd6
+  } mub_seq_state_e;
+
+  // ---------------------------------------------------------------------------
+  // TX status record results (TXS_INFO.RESULT)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    TXS_SENT      = 3'd0,
+    TXS_LATE      = 3'd1,
+    TXS_NO_PACKET = 3'd2,
+    TXS_BAD_LEN   = 3'd3,
+    TXS_ABORTED   = 3'd4
+  } mub_txs_result_e;
+
+  localparam int TXS_DEPTH = 8;
+
+  typedef struct packed {
+    mub_txs_result_e   result;
+    logic              ant;
+    logic [7:0]        gen;
+    logic [10:0]       octets;
+    logic [SIDX_W-1:0] sfd_sidx;
+    logic [TIME_W-1:0] ant_time;
+  } mub_txs_rec_s;
+
+  // ---------------------------------------------------------------------------
+  // Register block to the rest of the host
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic tx_start;
+    logic tx_start_at;
+    logic rx_start;
+    logic rx_stop;
+    logic abort_all;
+    logic commit;
+    logic commit_at;
+    logic time_load;
+    logic txs_pop;
+  } mub_host_cmd_s;
+
+  // Programmed times as sample indices, bits 5:0 of the registers dropped
+  typedef struct packed {
+    logic [SIDX_W-1:0] time_load;
+    logic [SIDX_W-1:0] tx_time;
+    logic [SIDX_W-1:0] commit_time;
+  } mub_host_times_s;
+
+  // Events that set IRQ, ERROR and RX_COUNTS bits
+  typedef struct packed {
+    logic tx_done;
+    logic tx_fail;
+    logic rx_timeout;
+    logic commit;
+    logic aborted;
+    logic txs_overflow;
+    logic cmd_ignored;
+  } mub_host_evt_s;
+
+  // Read-only values seen through the register port
+  typedef struct packed {
+    logic [2:0]   state;
+    logic         pending;
+    logic         timed;
+    logic [3:0]   txs_count;
+    logic         rf_tx_en;
+    logic         rf_rx_en;
+    mub_txs_rec_s txs_head;
+    mub_cfg_s     active;
+  } mub_host_view_s;
+
+endpackage
