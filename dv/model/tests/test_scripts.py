@@ -1,0 +1,215 @@
+# ==============================================================================
+# test_scripts.py : vector generator, timestamp scorer and BER script
+# ==============================================================================
+
+import importlib.util
+import zlib
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+from mub_model import framing, transmit
+
+SCRIPTS = Path(__file__).resolve().parents[2] / "scripts"
+FRAME_KEYS = ["rate", "mhr_len", "payload_len", "n_rep", "lane", "samples", "sfd_offset",
+              "hcs", "crc32"]
+
+
+def load_script(name):
+    spec = importlib.util.spec_from_file_location(name, SCRIPTS / f"{name}.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+gen_tx_vectors = load_script("gen_tx_vectors")
+ts_score = load_script("ts_score")
+ber_float = load_script("ber_float")
+
+
+# ------------------------------------------------------------------------------
+# gen_tx_vectors
+# ------------------------------------------------------------------------------
+def read_packet(path):
+    """Octets of packet.txt, checking the beat rules on the way."""
+    lines = path.read_text().splitlines()
+    octets = bytearray()
+    for index, line in enumerate(lines):
+        data, keep, last = line.split()
+        assert len(data) == 8 and len(keep) == 1
+        data, keep, last = int(data, 16), int(keep, 16), int(last)
+        assert last == (index == len(lines) - 1)
+        if not last:
+            assert keep == 0xF
+        assert keep & (keep + 1) == 0
+        count = bin(keep).count("1")
+        assert data >> (8 * count) == 0
+        octets += data.to_bytes(4, "little")[:count]
+    return bytes(octets)
+
+
+def read_frame(path):
+    pairs = [line.split("=", 1) for line in path.read_text().splitlines()]
+    return [key for key, _ in pairs], {key: value for key, value in pairs}
+
+
+def generate(tmp_path, *arguments):
+    out = tmp_path / "case"
+    argv = list(arguments) + ["--out", str(out)]
+    assert gen_tx_vectors.main(argv) == 0
+    return out
+
+
+@pytest.mark.parametrize("rate,mhr,length,lane", [(0, 0, 1, 0), (3, 2, 12, 1), (5, 16, 37, 2)])
+def test_gen_tx_vectors_outputs(tmp_path, rate, mhr, length, lane):
+    out = generate(tmp_path, "--rate", str(rate), "--mhr", str(mhr), "--len", str(length),
+                   "--nrep", "16", "--lane", str(lane), "--seed", "3")
+    octets = read_packet(out / "packet.txt")
+    assert len(octets) == mhr + length
+    keys, info = read_frame(out / "frame.txt")
+    assert keys == FRAME_KEYS + ["model_decode"]
+    assert info["model_decode"] == "1"
+
+    frame = transmit(rate, octets[:mhr], octets[mhr:], 16)
+    dac = np.loadtxt(out / "dac.txt", dtype=np.int64, ndmin=2)
+    assert np.array_equal(dac, frame.iq)
+    assert int(info["samples"]) == len(dac) == frame.num_samples
+    assert int(info["sfd_offset"]) == 2048 * 24
+    assert int(info["hcs"]) == framing.hcs(framing.phy_header(rate, mhr, length), octets[:mhr])
+    assert int(info["crc32"]) == zlib.crc32(octets[mhr:])
+    assert [int(info[key]) for key in ("rate", "mhr_len", "payload_len", "n_rep", "lane")] == [
+        rate, mhr, length, 16, lane]
+
+
+def test_gen_tx_vectors_seed(tmp_path):
+    common = ["--rate", "1", "--mhr", "3", "--len", "40", "--nrep", "16", "--lane", "0"]
+    first = read_packet(generate(tmp_path / "a", *common, "--seed", "1") / "packet.txt")
+    again = read_packet(generate(tmp_path / "b", *common, "--seed", "1") / "packet.txt")
+    other = read_packet(generate(tmp_path / "c", *common, "--seed", "2") / "packet.txt")
+    assert first == again
+    assert first != other
+
+
+def test_gen_tx_vectors_empty_packet(tmp_path):
+    out = generate(tmp_path, "--rate", "2", "--mhr", "0", "--len", "0", "--nrep", "16",
+                   "--lane", "0", "--seed", "1")
+    assert (out / "packet.txt").read_text() == "00000000 0 1\n"
+    _, info = read_frame(out / "frame.txt")
+    assert int(info["samples"]) == 2048 * 24 + 4096 * 3
+
+
+@pytest.mark.parametrize("mode,length", [(None, 4 + 1501), ("long", 4 + 1501), ("short", 3),
+                                         ("cut", 2100)])
+def test_gen_tx_vectors_bad_len(tmp_path, mode, length):
+    flag = ["--bad-len"] + ([mode] if mode else [])
+    out = generate(tmp_path, "--rate", "0", "--mhr", "4", "--len", "10", "--nrep", "16",
+                   "--lane", "0", "--seed", "4", *flag)
+    assert len(read_packet(out / "packet.txt")) == length
+    assert (out / "dac.txt").read_text() == ""
+    keys, info = read_frame(out / "frame.txt")
+    assert keys[:9] == FRAME_KEYS
+    assert int(info["samples"]) == 0
+    assert int(info["packet_len"]) == length
+    assert info["bad_len"] == (mode or "long")
+
+
+@pytest.mark.parametrize("argv", [
+    ["--rate", "6", "--mhr", "0", "--len", "0"],
+    ["--rate", "0", "--mhr", "17", "--len", "0"],
+    ["--rate", "0", "--mhr", "0", "--len", "1501"],
+    ["--rate", "0", "--mhr", "0", "--len", "0", "--bad-len", "short"],
+])
+def test_gen_tx_vectors_rejects(tmp_path, argv):
+    with pytest.raises(SystemExit) as raised:
+        gen_tx_vectors.main(argv + ["--nrep", "16", "--lane", "0", "--seed", "1",
+                                    "--out", str(tmp_path)])
+    assert raised.value.code != 0
+
+
+# ------------------------------------------------------------------------------
+# ts_score
+# ------------------------------------------------------------------------------
+def write_csv(tmp_path, text):
+    path = tmp_path / "ts.csv"
+    path.write_text(text)
+    return path
+
+
+def test_ts_score_pass(tmp_path, capsys):
+    # Errors of 0, +3 and -3 units: RMS 14.2 ps
+    path = write_csv(tmp_path, "true,reported\n1000,1000\n2000,2003\n3000,2997\n")
+    assert ts_score.main([str(path)]) == 0
+    output = capsys.readouterr().out
+    assert "PASS" in output and "frames 3" in output
+
+
+def test_ts_score_values():
+    result = ts_score.score(np.array([0.0] * 19 + [10.0]))
+    assert result["p95_ps"] == 0.0
+    assert result["rms_ps"] == pytest.approx(np.sqrt(100 / 20) * 15.65)
+    result = ts_score.score(np.arange(1, 21, dtype=float))
+    assert result["p95_ps"] == pytest.approx(19 * 15.65)
+
+
+def test_ts_score_rms_miss(tmp_path):
+    path = write_csv(tmp_path, "".join(f"{n * 100},{n * 100 + 7}\n" for n in range(50)))
+    assert ts_score.main([str(path), "--check", "rms"]) == 1
+    assert ts_score.main([str(path), "--check", "p95"]) == 0
+
+
+def test_ts_score_p95_miss(tmp_path):
+    rows = [f"{n},{n}" for n in range(90)] + [f"{n},{n + 30}" for n in range(10)]
+    path = write_csv(tmp_path, "\n".join(rows) + "\n")
+    assert ts_score.main([str(path), "--check", "p95"]) == 1
+
+
+def test_ts_score_wrap(tmp_path):
+    path = write_csv(tmp_path, f"{(1 << 40) - 2},1\n5,{(1 << 40) - 1}\n")
+    errors = ts_score.read_errors(path)
+    assert list(errors) == [3, -6]
+
+
+def test_ts_score_fractional_true_time(tmp_path):
+    path = write_csv(tmp_path, "100.25,100\n0x10,16\n")
+    assert list(ts_score.read_errors(path)) == [-0.25, 0]
+
+
+@pytest.mark.parametrize("text", ["", "true,reported\n", "1,2\n3\n", "1,2\nfoo,bar\n",
+                                  "1,2,3\n", "1,nan\n", f"1,{1 << 40}\n"])
+def test_ts_score_rejects(tmp_path, text):
+    assert ts_score.main([str(write_csv(tmp_path, text))]) == 1
+
+
+def test_ts_score_missing_file(tmp_path):
+    assert ts_score.main([str(tmp_path / "none.csv")]) == 1
+
+
+def test_ts_score_frame_count(tmp_path):
+    path = write_csv(tmp_path, "1,1\n2,2\n")
+    assert ts_score.main([str(path), "--frames", "2"]) == 0
+    assert ts_score.main([str(path), "--frames", "300"]) == 1
+
+
+# ------------------------------------------------------------------------------
+# ber_float
+# ------------------------------------------------------------------------------
+def test_ber_crossing():
+    points = [(0.0, 1e-1), (1.0, 1e-2), (2.0, 1e-4)]
+    assert ber_float.crossing(points, 1e-3) == pytest.approx(1.5)
+    assert ber_float.crossing(points[:2], 1e-3) is None
+
+
+def test_ber_frame_clean_and_noisy():
+    errors, bits, header_failed = ber_float.run_frame(3, 100, 16, 40.0, [1, 2], 1)
+    assert (errors, bits, header_failed) == (0, 800, False)
+    errors, bits, _ = ber_float.run_frame(3, 100, 16, -5.0, [1, 3], 1)
+    assert errors > 50
+
+
+def test_gen_tx_vectors_flags_dac_floor(tmp_path):
+    # Seed 629 is one of the rate-5 frames that the DAC error floor breaks
+    out = generate(tmp_path, "--rate", "5", "--mhr", "0", "--len", "1500", "--nrep", "16",
+                   "--lane", "0", "--seed", "629")
+    _, info = read_frame(out / "frame.txt")
+    assert info["model_decode"] == "0"
