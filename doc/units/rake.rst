@@ -1,0 +1,324 @@
+============================
+mub_rake RAKE receiver
+============================
+
+1 Structure
+===========
+
+The RAKE delays the derotated sample stream by 2,048 samples, despreads the
+MCIDS blocks of the header and payload in 16 fingers at the delays of the
+channel estimate's strongest taps, combines the fingers' blocks with the
+conjugate taps, corrects the phase from the pilots and hands 12 symbols
+per block to the back end. The pilot loop's frequency also closes the
+sampling-drift loop. The unit is built from the leaf modules given in the
+following table.
+
+=====================  ==========================================================
+Module                 Function
+=====================  ==========================================================
+mub_rake_store         2,048-sample delay of the stream in mub_ram_1r1w
+mub_rake_finger        chip timing, despreading and hold of one finger
+mub_rake_mrc           finger scheduler, two complex multipliers, three-block
+                       combining buffer
+mub_rake_track         pilot phase loop, amplitude, drift accumulator, phase
+                       correction and symbol output
+mub_rake_cordic        iterative CORDIC, vectoring and rotation
+mub_rake_pkg           widths, loop constants and private types
+=====================  ==========================================================
+
+2 Sample store
+==============
+
+The store writes every clock's three samples and their valid bit into a
+682 x 49 ring and reads the entry one ahead of the write, so a word returns
+682 clocks later. Because 2,048 samples are 682 clocks and two lanes, lanes
+1 and 2 of the older word are joined with lane 0 of the newer one. A sample
+that was not valid on entry leaves as zero. The delayed index is the input
+index less 2,048, which holds because the index advances by three every
+clock (design description, section 2). Output is valid 683 clocks after
+reset.
+
+3 Fingers
+=========
+
+3.1 Chip timing
+---------------
+
+A finger at bin b follows a path b - 256 samples after the tracked path,
+whose header starts at tl.sfd_idx. Each finger keeps one sample per chip,
+the second sample of the chip. The estimate places a path's first chip
+sample at its bin, so the second sample lies inside the chip for any
+fractional delay below one sample and for a timing error of up to half a
+sample either way.
+
+The finger holds the position of its next chip sample relative to lane 0
+of the delayed word. It counts down by three each clock until its first
+chip, then takes one or two chips per clock (the average is 1.5) and stays
+within 0 to 2. A skip moves the next chip three samples on instead of two,
+and a repeat one sample. All fingers apply a slip in the same clock.
+
+3.2 Arming
+----------
+
+A frame starts once its SFD (tl.sfd) and its fingers (i_fingers.valid)
+have both arrived after tl.frame_start. The run control then takes one
+clock to form the distance from the delayed stream to bin 0's first chip
+sample (a 34-bit subtraction), one to check that it fits the 14-bit finger
+counters, and one to load the 16 counters. The fingers and the SFD must
+therefore arrive before the input index passes about tl.sfd_idx + 1,780, or the
+earliest possible finger (bin 0) has already passed its first chip. A
+finger that is late, or whose bin puts it out of the counter's reach,
+stays off for the frame, is left out of the finger count and raises the
+assertion a_fingers_in_time.
+
+3.3 Despreading
+---------------
+
+Chip 16j + m of a block carries B[j][m] q[m] (air interface, section 8.2),
+so symbol m of finger f is
+
+.. code-block:: text
+
+   y_f[m] = sum over j of B[j][m] r[16 j + m]
+
+Row 0 starts a sum and row 15 moves the finished sum into the finger's
+hold register, which requests combining. The accumulators and the hold
+registers are 16 complex values of 13 bits per rail (FE_W + 5). No finger
+has its own read port or searches for samples.
+
+4 Combining
+===========
+
+One finger at a time hands its 16 held symbols to two complex multipliers,
+two per clock, so a finger takes 8 clocks. The lowest requesting finger
+goes first. Each finger asks once a block (170 2/3 clocks), so no finger
+waits more than 120 clocks, and the hold register is read before the next
+block's row 15 rewrites it (assertion a_no_overrun).
+
+Each product is the conjugate tap times the symbol, rounded by 2^-8 to 22
+bits per rail, and it is added into slot n mod 3 of the combining buffer
+(26 bits per rail). A slot is released to tracking once every finger in use
+has added block n, and cleared when tracking takes it. Three slots cover
+the spread of finger delays (up to 1,023 samples, two blocks) with the
+scheduler's wait.
+
+5 Pilot tracking
+================
+
+5.1 Phase loop
+--------------
+
+The pilot sum of a released block is P = c[0] - c[4] + c[8] - c[12]. A
+CORDIC of 15 iterations gives its angle in 2^-16 cycles and its magnitude.
+The loop predicts the phase theta of each block. With e the pilot angle
+less theta, the block is turned back by theta + Kp e, the frequency state
+F (2^-24 cycles per block) gains Ki e, and the next prediction is theta +
+Kp e + F. The first block takes its phase from its own pilots. The gains
+are given in the following table.
+
+=====================  ========  ========
+Blocks of the frame    Kp        Ki
+=====================  ========  ========
+1 to 16                1/2       1/8
+from 17                1/4       1/32
+=====================  ========  ========
+
+The data symbols are then rotated by a complex multiply with the cosine
+and sine from a second CORDIC pass (2^14 scale).
+
+5.2 Amplitude
+-------------
+
+sym.amp is the mean pilot magnitude m, a quarter of the magnitude of P, at
+the scale of the symbols. It is smoothed over blocks as amp + (m - amp) / 4
+and taken from the first block alone at the frame's start. A symbol of DAC
+value 10, the pilot amplitude, therefore comes out with magnitude amp, and
+the back end scales its soft decisions by amp / 10.
+
+5.3 Scaling
+-----------
+
+The output symbol is the rotated combiner sum divided by 2^13 and saturated
+to 16 bits. On a single path whose tap is 2^14, a received amplitude of a
+(front-end units per DAC step) gives 32 a per DAC step and amp = 320 a.
+
+6 Sampling drift
+================
+
+Drift is counted in 2^-30 samples per sample. The rate is tl.drift (taken
+at the SFD, 2^-36 units) less the loop's correction
+
+.. code-block:: text
+
+   correction = F * R(carrier_ratio2) / 2^18,   R(k) = round(2^16 / k)
+
+which is F in cycles per sample divided by the carrier ratio. A residual
+carrier frequency f from a common reference means a drift of -f / ratio,
+because a fast transmitter both raises the carrier and brings its samples
+earlier. The reciprocal table covers carrier_ratio2 from 6 to 16 and clamps
+outside it. No divide operator is used.
+
+The accumulator adds three times the rate each clock from the clock in
+which the tracked path's first header chip passes. It wraps at plus or
+minus half a sample, and a wrap upward is a skip (paths move later,
+positive drift as in the design description, section 3.5) and a wrap
+downward a repeat. Fingers that have not yet started ignore slips, which
+is safe because the accumulator starts at zero and even at 122 ppm (the
+range of tl.drift) needs over 4,000 samples to reach half a sample, while
+the latest finger starts at most 767 samples after the tracked path.
+
+7 Frame control
+===============
+
+The unit keeps two copies of each frame's settings. The collecting copy
+latches the carrier-ratio reciprocal at tl.frame_start, then the SFD index
+and drift at tl.sfd and the fingers at i_fingers.valid. The running copy
+takes it over when the previous frame has ended, so acquisition may start
+the next frame while this one drains. A new tl.frame_start replaces an
+unfinished collecting copy, and tl.abort clears it.
+
+A running frame ends in the following cases:
+
+- The block count reaches (end_idx + 257 - sfd_idx) / 512, rounded down,
+  with end_idx taken on the rising edge of rxhdr.valid. The rounding keeps
+  the count right for up to 255 samples of drift over the frame.
+- rxhdr.stop rises.
+- rx_cmd.abort is high, which also clears the collecting copy.
+
+o_sym is gated by the running state, so no symbol leaves after the clock
+in which an abort or stop is sampled.
+
+8 Output and latency
+====================
+
+Each released block gives 12 symbols in position order (1, 2, 3, 5, ...,
+15), one per clock on 12 consecutive clocks, with sym.first on the first.
+The first is output 44 clocks after the block is released. A block is
+released between 14 and 134 clocks after the last chip of its latest
+finger leaves the store, as the scheduler's queue allows. The first symbols of a frame
+therefore appear about 2,048 + 512 samples after the header's first sample
+on the latest path, plus that pipeline.
+
+The widths used are given in the following table.
+
+=====================  ========  ===========================================
+Quantity               Bits      Scale
+=====================  ========  ===========================================
+Finger sum, per rail   13        sum of 16 front-end samples
+Tap                    16        strongest near 2^14
+Weighted symbol        22        product / 2^8
+Combined symbol        26        sum over 16 fingers
+CORDIC datapath        30        combined pilot sum and gain
+Phase, frequency       16, 24    2^-16 cycle, 2^-24 cycle per block
+Drift rate, acc.       26, 30    2^-30 sample per sample, wraps at 1/2
+Output symbol, amp     16        combined / 2^13
+=====================  ========  ===========================================
+
+9 Verification
+==============
+
+The unit testbench (dv/unit/rake) builds its own frames from the air
+interface: MCIDS blocks of random complex data (-20 to 20 per rail) with the
+four pilots, spread by the Hadamard set and held for two samples, after
+4,096 samples of random real chips of amplitude 10. A channel of up to
+three paths with integer delays adds a sampling drift, a carrier phase
+ramp and quantization to the 8-bit front-end format. The testbench drives
+smp, tl (frame_start, sfd, sfd_idx, drift), the fingers with the true taps,
+rxhdr and rx_cmd.abort directly. Each symbol is scaled by 10 / sym.amp and
+compared with the symbol sent.
+
+Its cases are given in the following table. Every case also checks the
+output contract (first on the first of 12, exactly 12 per block, the block
+count of the frame, no symbol after the end, an abort or a stop) and a
+cycle watchdog.
+
+=============  ===========================================================
+Case           Stimulus
+=============  ===========================================================
+single         one path, +100 ppm, 1 degree per block, frame across the
+               2^34 index wrap, at least one skip
+multipath      three paths (0, -6 and +11 samples) and 13 weak fingers on
+               empty bins including 0 and 1,023, -100 ppm, fingers after
+               the SFD, at least one repeat
+loop           one path, tl.drift = 0 and 20 degrees per block at carrier
+               ratio 3, so the drift (-36 ppm) is known only through the
+               pilot loop, at least one repeat, gain falling by 30 % over
+               128 blocks, a step of 40 degrees and -4 degrees per block at
+               block 64, checked on blocks 40 to 63 and 96 to 127
+abort          abort five symbols into block 12, then a three-path frame
+stop           rxhdr.stop three symbols into block 9, then a clean frame
+reset          reset for 20 clocks four symbols into block 11, then a
+               three-path frame
+back_to_back   the second frame's SFD and fingers arrive while the first
+               (with a path at +600 samples) still drains
+=============  ===========================================================
+
+The error limits are given in the following table, in DAC steps. They lie
+above the floor that dv/unit/rake/rake_floor.py computes for an ideal
+combiner on the same channel. Interfering paths are not orthogonal after
+despreading, and with drift an interfering path's sample crosses a chip
+edge inside a block, which raises the floor.
+
+=================================  ============  ===========  ===========
+Channel                            Floor (rms,   Limit rms    Limit peak
+                                   peak)
+=================================  ============  ===========  ===========
+One path                           0, 0          0.5          1.5
+Three paths, no drift              0.54, 2.0     1.0          3.0
+Three paths, 100 ppm               0.74, 6.5     1.0          8.0
+Path at +600 samples, 80 ppm       1.19, 3.6     1.6          5.0
+=================================  ============  ===========  ===========
+
+The tests are listed in dv/tests/unit_rake.yaml and run with
+``make test-sim TESTS=unit_rake``. All 17 runs passed in the simulator.
+They are the seven cases with one to three seeds, and the multipath case
+from a random initial state of every flop and RAM bit of mub_rake (seeds 4
+and 5). The seven cases also passed in Verilator 5.052 with assertions on,
+for seeds 1 and 2. The worst errors of these runs are given in the
+following table, in DAC steps.
+
+=================================  ========  ========
+Channel                            rms       peak
+=================================  ========  ========
+One path                           0.18      0.47
+Three paths, no drift              0.55      2.22
+Three paths, 100 ppm               0.72      4.63
+Path at +600 samples, 80 ppm       1.17      3.18
+=================================  ========  ========
+
+The tests are noiseless, so they check function and scaling, not the
+loop's noise bandwidth. The BER target is measured at the top level.
+
+The following faults were each applied by hand to a copy of the RTL in the
+build folder and caught by the case named. They are deliberate test faults,
+not part of the design, and they are not rerun by CI.
+
+============================================  ==============
+Fault                                         Caught by
+============================================  ==============
+drift correction from the loop removed        loop
+drift correction with the wrong sign          loop
+proportional loop gain zero after block 16    loop
+integral loop gain zero after block 16        loop
+amplitude frozen after the first block        loop
+skip never issued                             single
+pilot 12 added instead of subtracted          single
+store lane 2 taken from the older word        single
+block released one finger early               multipath
+frame end one block late                      single
+abort ignored                                 abort
+output register kept through reset            reset
+combining slot counts modulo 2                back_to_back
+collecting copy dropped while a frame runs    back_to_back
+============================================  ==============
+
+10 Limitations
+==============
+
+- rxhdr.valid and rxhdr.stop are taken on their rising edges. A level held
+  high from one frame into the next would not give the next frame its end.
+- The delayed index assumes that device time is not loaded during a frame.
+- With no finger in use, or all fingers late, the frame emits no symbol
+  until an abort or stop (assertion a_used_fingers).
+- The loop gains were chosen for a stable second-order loop (poles at
+  radius 0.71 and 0.87) and were not tuned against noise.

@@ -1,0 +1,499 @@
+// =============================================================================
+// tb_rake.sv : unit testbench of mub_rake over a multipath channel
+// =============================================================================
+
+module tb_rake;
+
+  import mub_pkg::*;
+  import rake_frame_pkg::*;
+
+  localparam real SAMPLE_GAIN = 2.5;
+  localparam int MAX_FRAMES = 4;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic         clk = 1'b0;
+  logic         rst_n;
+  mub_cfg_s     cfg;
+  mub_rx_cmd_s  rx_cmd;
+  mub_smp_s     smp;
+  mub_tl_s      tl;
+  mub_fingers_s fingers;
+  mub_rxhdr_s   rxhdr;
+  mub_sym_s     sym;
+
+  always #1.5 clk = !clk;
+
+  // Reset is held while reset_hold counts down, from the start and once in
+  // the reset case
+  initial rst_n = 1'b0;
+
+  mub_rake u_dut (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cfg    (cfg),
+      .i_rx_cmd (rx_cmd),
+      .i_smp    (smp),
+      .i_tl     (tl),
+      .i_fingers(fingers),
+      .i_rxhdr  (rxhdr),
+      .o_sym    (sym)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+  rake_frame frames         [         $];
+  string     test_case;
+  int        seed;
+  bit        verbose;
+  int        errors;
+  longint    cycle;
+  longint    base_idx;
+  longint    watchdog;
+  int        check_from;
+  int        skip_from;
+  int        skip_to;
+  int        skips;
+  int        repeats;
+  int        min_skips;
+  int        min_repeats;
+  bit        need_overlap;
+  bit        overlapped;
+
+  // Monitor state
+  int        frame_now;
+  int        block_now;
+  int        pos_now;
+  int        blocks_seen    [MAX_FRAMES];
+  real       err_sq         [MAX_FRAMES];
+  real       err_max        [MAX_FRAMES];
+  int        err_count      [MAX_FRAMES];
+  bit        draining;
+  bit        quiet;
+  bit        ended          [MAX_FRAMES];
+  mub_sym_s  block_syms     [        12];
+
+  // Pending host actions raised by the monitor
+  bit        send_hdr;
+  bit        send_abort;
+  bit        send_stop;
+  longint    hdr_end;
+  int        reset_hold = 5;
+
+  function automatic void fail(string msg);
+    $display("ERROR @%0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+  // Error limits in DAC steps, set above the floor that rake_floor.py prints
+  // for an ideal combiner on the same channel. The floor is 0.54 rms and 2.0
+  // peak for three paths, 0.74 and 6.5 with 100 ppm of drift (an interfering
+  // path whose sample crosses a chip edge inside a block loses its partial
+  // orthogonality), and 1.19 and 3.6 with the late 600-sample path.
+  function automatic void add_three_paths(rake_frame fr);
+    fr.paths     = 3;
+    fr.delay     = '{0, -6, 11};
+    fr.gain_re   = '{1.0, 0.5 * $cos(1.0), 0.6 * $cos(-2.0)};
+    fr.gain_im   = '{0.0, 0.5 * $sin(1.0), 0.6 * $sin(-2.0)};
+    fr.rms_limit = 1.0;
+    fr.max_limit = 3.0;
+  endfunction
+
+  task automatic setup_case();
+    rake_frame fr;
+    check_from = 0;
+    skip_from = -1;
+    skip_to = -1;
+    min_skips = 0;
+    min_repeats = 0;
+    need_overlap = 0;
+    overlapped = 0;
+    case (test_case)
+      // One path, +100 ppm, across the index wrap
+      "single": begin
+        fr          = new("single", 48, (64'd1 << 34) - 9000);
+        fr.drift_tl = 100.0e-6;
+        fr.freq     = 1.0 / 360.0 / 512.0;
+        fr.phase0   = 2.1;
+        frames.push_back(fr);
+        min_skips = 1;
+      end
+      // Three paths and 13 weak fingers on empty bins, -100 ppm
+      "multipath": begin
+        fr = new("multipath", 48, 64'd40000);
+        add_three_paths(fr);
+        fr.extra_fingers = 13;
+        fr.ratio2        = 6;
+        fr.drift_tl      = -100.0e-6;
+        fr.freq          = -1.0 / 360.0 / 512.0;
+        fr.phase0        = -0.7;
+        fr.t_fingers     = fr.sfd_idx + 900;
+        fr.max_limit     = 8.0;
+        frames.push_back(fr);
+        min_repeats = 1;
+      end
+      // Drift known only through the carrier: the pilot loop must close it.
+      // The gain falls by 30 % over the frame, and a step of 40 degrees and
+      // -4 degrees per block at block 64 must have settled by block 96.
+      "loop": begin
+        fr                  = new("loop", 128, 64'd40000);
+        fr.ratio2           = 6;
+        fr.drift_tl         = 0.0;
+        fr.freq             = 20.0 / 360.0 / 512.0;
+        fr.phase0           = 0.4;
+        fr.phase_step       = 40.0 / 180.0 * PI;
+        fr.phase_step_block = 64;
+        fr.freq_step        = -4.0 / 360.0 / 512.0;
+        fr.gain_end         = 0.7;
+        frames.push_back(fr);
+        check_from = 40;
+        skip_from = 64;
+        skip_to = 96;
+        min_repeats = 1;
+      end
+      // Abort in the middle of a block, then a clean frame
+      "abort": begin
+        fr                    = new("aborted", 30, 64'd40000);
+        fr.drift_tl           = 60.0e-6;
+        fr.abort_after_blocks = 12;
+        frames.push_back(fr);
+        fr = new("after_abort", 20, 64'd40000 + 30 * 512 + 12000);
+        add_three_paths(fr);
+        frames.push_back(fr);
+      end
+      // Header error stop, then a clean frame
+      "stop": begin
+        fr = new("stopped", 30, 64'd40000);
+        fr.stop_after_blocks = 9;
+        frames.push_back(fr);
+        fr = new("after_stop", 20, 64'd40000 + 30 * 512 + 12000);
+        frames.push_back(fr);
+      end
+      // Reset in the middle of a block, then a clean three-path frame
+      "reset": begin
+        fr                    = new("reset", 30, 64'd40000);
+        fr.drift_tl           = -60.0e-6;
+        fr.reset_after_blocks = 11;
+        frames.push_back(fr);
+        fr = new("after_reset", 20, 64'd40000 + 30 * 512 + 12000);
+        add_three_paths(fr);
+        frames.push_back(fr);
+      end
+      // Next frame acquired while the first drains
+      "back_to_back": begin
+        fr = new("first", 24, 64'd40000);
+        add_three_paths(fr);
+        fr.delay     = '{0, -6, 600};
+        fr.gain_re   = '{1.0, 0.5 * $cos(1.0), 0.2 * $cos(-2.0)};
+        fr.gain_im   = '{0.0, 0.5 * $sin(1.0), 0.2 * $sin(-2.0)};
+        fr.rms_limit = 1.6;
+        fr.max_limit = 5.0;
+        fr.drift_tl  = -80.0e-6;
+        frames.push_back(fr);
+        fr = new("second", 24, frames[0].last_idx() + 2000);
+        add_three_paths(fr);
+        fr.drift_tl      = 80.0e-6;
+        fr.max_limit     = 8.0;
+        fr.t_frame_start = frames[0].last_idx() + 1100;
+        fr.pre_samples   = 1000;
+        fr.t_fingers     = fr.sfd_idx + 650;
+        frames.push_back(fr);
+        need_overlap = 1;
+      end
+      default: begin
+        $display("unknown case %s", test_case);
+        $fatal(1, "TEST FAILED");
+      end
+    endcase
+    foreach (frames[f]) frames[f].build();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  function automatic logic [SIDX_W-1:0] wrap_idx(longint idx);
+    return SIDX_W'(idx % IDX_MOD);
+  endfunction
+
+  function automatic logic signed [FE_W-1:0] quantize(real x);
+    int v;
+    v = $rtoi(x * SAMPLE_GAIN + ((x >= 0.0) ? 0.5 : -0.5));
+    if (v > 127) v = 127;
+    if (v < -127) v = -127;
+    return FE_W'(v);
+  endfunction
+
+  function automatic bit hit(longint t, longint idx);
+    return t >= idx && t < idx + 3;
+  endfunction
+
+  always @(posedge clk) begin
+    longint idx;
+    idx = base_idx + 3 * cycle;
+    cycle <= cycle + 1;
+
+    rst_n <= (reset_hold == 0);
+    if (reset_hold > 0) reset_hold--;
+
+    smp.valid <= 1'b1;
+    smp.idx   <= wrap_idx(idx);
+    for (int k = 0; k < LANES; k++) begin
+      real re;
+      real im;
+      real sum_re;
+      real sum_im;
+      sum_re = 0.0;
+      sum_im = 0.0;
+      foreach (frames[f]) begin
+        if (frames[f].active_at(idx + k)) begin
+          frames[f].rx_sample(idx + k, re, im);
+          sum_re += re;
+          sum_im += im;
+        end
+      end
+      smp.s[k].re <= quantize(sum_re);
+      smp.s[k].im <= quantize(sum_im);
+    end
+
+    tl.frame_start <= 1'b0;
+    tl.sfd         <= 1'b0;
+    tl.abort       <= 1'b0;
+    fingers.valid  <= 1'b0;
+    foreach (frames[f]) begin
+      if (hit(frames[f].t_frame_start, idx)) begin
+        tl.frame_start <= 1'b1;
+        cfg.carrier_ratio2 <= 5'(frames[f].ratio2);
+      end
+      if (hit(frames[f].t_sfd, idx)) begin
+        // the DUT still drains the previous frame when this one's SFD comes
+        if (f > 0 && u_dut.run_active) overlapped = 1;
+        tl.sfd     <= 1'b1;
+        tl.sfd_idx <= wrap_idx(frames[f].sfd_idx);
+        tl.drift   <= DRIFT_W'($rtoi(frames[f].drift_tl * 68719476736.0));
+      end
+      if (hit(frames[f].t_fingers, idx)) begin
+        fingers.valid <= 1'b1;
+        for (int n = 0; n < FINGER_SLOTS; n++) begin
+          fingers.used[n]     <= frames[f].used[n];
+          fingers.f[n].bin    <= 10'(frames[f].bin[n]);
+          fingers.f[n].tap.re <= TAP_W'(frames[f].tap_re[n]);
+          fingers.f[n].tap.im <= TAP_W'(frames[f].tap_im[n]);
+        end
+      end
+    end
+
+    // Requests from the monitor are taken once, in this clock or the next
+    rxhdr.valid   <= send_hdr;
+    rxhdr.end_idx <= wrap_idx(hdr_end);
+    rxhdr.stop    <= send_stop;
+    rx_cmd.abort  <= send_abort;
+    send_hdr   = 1'b0;
+    send_stop  = 1'b0;
+    send_abort = 1'b0;
+
+    if (cycle > watchdog) begin
+      fail("cycle watchdog expired");
+      finish_test();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+  // Symbols are scaled back to DAC steps by 10 / amp (amp is the size of a
+  // pilot) and compared with the symbols sent.
+  function automatic void check_block(rake_frame fr, int f, int b);
+    real block_sq;
+    block_sq = 0.0;
+    for (int n = 0; n < 12; n++) begin
+      real est_re;
+      real est_im;
+      real err;
+      int  m;
+      m = DATA_POS[n];
+      if (block_syms[n].amp == 0) begin
+        fail($sformatf("%s block %0d: amplitude reference is zero", fr.name, b));
+        return;
+      end
+      est_re = 10.0 * real'(block_syms[n].re) / real'(block_syms[n].amp);
+      est_im = 10.0 * real'(block_syms[n].im) / real'(block_syms[n].amp);
+      err    = $sqrt((est_re - fr.q_re[b][m]) ** 2 + (est_im - fr.q_im[b][m]) ** 2);
+      if (verbose && b < 3) begin
+        $display("%s block %0d pos %0d: sent (%0d, %0d) got (%.2f, %.2f) raw (%0d, %0d) amp %0d",
+                 fr.name, b, m, fr.q_re[b][m], fr.q_im[b][m], est_re, est_im, block_syms[n].re,
+                 block_syms[n].im, block_syms[n].amp);
+      end
+      block_sq += err * err;
+      if (b >= check_from && !(b >= skip_from && b < skip_to)) begin
+        err_sq[f] += err * err;
+        err_count[f]++;
+        if (err > err_max[f]) err_max[f] = err;
+      end
+    end
+    if (verbose) $display("%s block %0d: rms error %.3f", fr.name, b, $sqrt(block_sq / 12.0));
+  endfunction
+
+  function automatic void end_frame(int f);
+    ended[f]  = 1;
+    frame_now = f + 1;
+    block_now = 0;
+    pos_now   = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.slip == 2'sd1) skips++;
+      if (u_dut.slip == -2'sd1) repeats++;
+    end
+    if (rst_n && sym.valid) begin
+      if (draining) begin
+        // symbols of the ended frame until the DUT sees the abort or stop
+      end else if (quiet) begin
+        fail("symbol after abort or stop");
+      end else if (frame_now >= frames.size()) begin
+        fail("symbol after the last frame");
+      end else begin
+        rake_frame fr;
+        fr = frames[frame_now];
+        if (sym.first != (pos_now == 0)) begin
+          fail(
+              $sformatf(
+              "%s block %0d: first flag %0b at position %0d", fr.name, block_now, sym.first, pos_now
+              ));
+        end
+        block_syms[pos_now] = sym;
+        pos_now++;
+        if (pos_now == 12) begin
+          check_block(fr, frame_now, block_now);
+          pos_now = 0;
+          block_now++;
+          blocks_seen[frame_now] = block_now;
+          if (block_now == fr.hdr_after_blocks) begin
+            send_hdr = 1'b1;
+            hdr_end  = fr.last_idx();
+          end
+          if (block_now == fr.blocks) end_frame(frame_now);
+        end
+        if (frame_now < frames.size() && !ended[frame_now] &&
+            block_now == fr.abort_after_blocks && pos_now == 5) begin
+          send_abort = 1'b1;
+          draining   = 1;
+          end_frame(frame_now);
+        end
+        if (frame_now < frames.size() && !ended[frame_now] &&
+            block_now == fr.stop_after_blocks && pos_now == 3) begin
+          send_stop = 1'b1;
+          draining  = 1;
+          end_frame(frame_now);
+        end
+        if (frame_now < frames.size() && !ended[frame_now] &&
+            block_now == fr.reset_after_blocks && pos_now == 4) begin
+          reset_hold = 20;
+          draining   = 1;
+          end_frame(frame_now);
+        end
+      end
+    end
+
+    // An abort, stop or reset seen by the DUT at this edge allows no symbol
+    // after it
+    if (!rst_n || rx_cmd.abort || rxhdr.stop) begin
+      draining = 0;
+      quiet    = 1;
+    end
+    if (rst_n && quiet && frame_now < frames.size() &&
+        base_idx + 3 * cycle >= frames[frame_now].t_sfd) begin
+      quiet = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  task automatic finish_test();
+    foreach (frames[f]) begin
+      rake_frame fr;
+      int        expect_blocks;
+      real       rms;
+      fr = frames[f];
+      expect_blocks = fr.blocks;
+      if (fr.abort_after_blocks >= 0) expect_blocks = fr.abort_after_blocks;
+      if (fr.stop_after_blocks >= 0) expect_blocks = fr.stop_after_blocks;
+      if (fr.reset_after_blocks >= 0) expect_blocks = fr.reset_after_blocks;
+      rms = (err_count[f] > 0) ? $sqrt(err_sq[f] / err_count[f]) : 0.0;
+      $display("frame %s blocks %0d of %0d, symbols checked %0d, rms error %.3f, max %.3f",
+               fr.name, blocks_seen[f], expect_blocks, err_count[f], rms, err_max[f]);
+      if (blocks_seen[f] != expect_blocks) fail($sformatf("%s: wrong block count", fr.name));
+      if (err_count[f] == 0) fail($sformatf("%s: no symbol checked", fr.name));
+      if (rms > fr.rms_limit) fail($sformatf("%s: rms error over %.2f", fr.name, fr.rms_limit));
+      if (err_max[f] > fr.max_limit) fail($sformatf("%s: error over %.2f", fr.name, fr.max_limit));
+    end
+    $display("slips: %0d skips, %0d repeats", skips, repeats);
+    if (skips < min_skips) fail("no skip was forced");
+    if (repeats < min_repeats) fail("no repeat was forced");
+    if (need_overlap && !overlapped) fail("second frame did not arrive while the first drained");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    rake_frame last;
+    longint    done_idx;
+    if (!$value$plusargs("case=%s", test_case)) test_case = "single";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    verbose    = $test$plusargs("verbose");
+    errors     = 0;
+    cycle      = 0;
+    frame_now  = 0;
+    block_now  = 0;
+    pos_now    = 0;
+    draining   = 0;
+    quiet      = 0;
+    skips      = 0;
+    repeats    = 0;
+    send_hdr   = 0;
+    send_abort = 0;
+    send_stop  = 0;
+    hdr_end    = 0;
+    foreach (blocks_seen[f]) begin
+      blocks_seen[f] = 0;
+      err_sq[f]      = 0.0;
+      err_max[f]     = 0.0;
+      err_count[f]   = 0;
+      ended[f]       = 0;
+    end
+    setup_case();
+    $display("case %s, seed %0d, %0d frames", test_case, seed, frames.size());
+
+    base_idx = frames[0].t_frame_start - 3000;
+    last     = frames[frames.size()-1];
+    done_idx = last.last_idx() + 4000;
+    watchdog = (done_idx - base_idx) / 3 + 2000;
+
+    cfg      = '0;
+    rx_cmd   = '0;
+    smp      = '0;
+    tl       = '0;
+    fingers  = '0;
+    rxhdr    = '0;
+
+    wait (frame_now >= frames.size() || cycle > watchdog);
+    while (base_idx + 3 * cycle < done_idx && cycle <= watchdog) @(posedge clk);
+    finish_test();
+  end
+
+endmodule

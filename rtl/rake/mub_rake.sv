@@ -1,0 +1,315 @@
+// =============================================================================
+// mub_rake.sv : 16-finger RAKE with MRC and pilot tracking
+// =============================================================================
+
+module mub_rake
+  import mub_pkg::*;
+  import mub_rake_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  mub_cfg_s     i_cfg,
+    input  mub_rx_cmd_s  i_rx_cmd,
+    input  mub_smp_s     i_smp,
+    input  mub_tl_s      i_tl,
+    input  mub_fingers_s i_fingers,
+    input  mub_rxhdr_s   i_rxhdr,
+    output mub_sym_s     o_sym
+);
+
+  typedef enum logic [2:0] {
+    RUN_IDLE,
+    RUN_ARM,
+    RUN_CHECK,
+    RUN_LOAD,
+    RUN_BUSY
+  } run_e;
+
+  run_e     run_state_r;
+  logic     run_idle;
+  logic     run_active;
+  mub_sym_s track_sym;
+
+  assign run_idle   = (run_state_r == RUN_IDLE);
+  assign run_active = !run_idle;
+
+  // ---------------------------------------------------------------------------
+  // Sample store
+  // ---------------------------------------------------------------------------
+  logic   [SIDX_W-1:0] store_idx;
+  cplx8_t [ LANES-1:0] store_samples;
+
+  mub_rake_store u_store (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_smp    (i_smp),
+      .o_idx    (store_idx),
+      .o_samples(store_samples)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Next frame
+  // ---------------------------------------------------------------------------
+  // Settings, SFD and fingers of the frame that acquisition is on. A frame
+  // still draining in the fingers keeps its own copy in the run registers.
+  logic                       next_open_r;
+  logic         [RECIP_W-1:0] next_recip_r;
+  logic                       next_have_sfd_r;
+  logic         [ SIDX_W-1:0] next_sfd_idx_r;
+  logic signed  [ RATE_W-1:0] next_rate_r;
+  logic                       next_have_fingers_r;
+  mub_fingers_s               next_fingers_r;
+  logic                       next_ready;
+  logic                       run_abort;
+
+  assign next_ready = next_open_r && next_have_sfd_r && next_have_fingers_r;
+  assign run_abort  = i_rx_cmd.abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || run_abort || i_tl.abort) begin
+      next_open_r         <= 1'b0;
+      next_recip_r        <= '0;
+      next_have_sfd_r     <= 1'b0;
+      next_sfd_idx_r      <= '0;
+      next_rate_r         <= '0;
+      next_have_fingers_r <= 1'b0;
+      next_fingers_r      <= '0;
+    end else begin
+      if (i_tl.frame_start) begin
+        next_open_r         <= 1'b1;
+        next_recip_r        <= ratio_recip(i_cfg.carrier_ratio2);
+        next_have_sfd_r     <= 1'b0;
+        next_have_fingers_r <= 1'b0;
+      end else if (next_ready && run_idle) begin
+        next_open_r <= 1'b0;
+      end
+      if (i_tl.sfd && (next_open_r || i_tl.frame_start)) begin
+        next_have_sfd_r <= 1'b1;
+        next_sfd_idx_r  <= i_tl.sfd_idx;
+        next_rate_r     <= RATE_W'(i_tl.drift >>> RATE_SHIFT);
+      end
+      if (i_fingers.valid && (next_open_r || i_tl.frame_start)) begin
+        next_have_fingers_r <= 1'b1;
+        next_fingers_r      <= i_fingers;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Run control
+  // ---------------------------------------------------------------------------
+  logic         [ RECIP_W-1:0] run_recip_r;
+  logic         [  SIDX_W-1:0] run_sfd_end_r;
+  logic         [  SIDX_W-1:0] run_sfd_base_r;
+  logic signed  [  RATE_W-1:0] run_rate_r;
+  mub_fingers_s                run_fingers_r;
+  logic         [  SIDX_W-1:0] lead_r;
+  logic signed  [OFFSET_W-1:0] lead_short_r;
+  logic                        lead_ok_r;
+  logic         [ FINGERS-1:0] finger_en;
+  logic         [ FINGER_IW:0] used_r;
+  logic                        late_r;
+  logic                        rxhdr_valid_q;
+  logic                        rxhdr_stop_q;
+  logic                        end_known_r;
+  logic         [ BLOCK_W-1:0] end_blocks_r;
+  logic         [ BLOCK_W-1:0] blocks_out_r;
+  logic         [  SIDX_W-1:0] end_span;
+  logic                        block_done;
+  logic                        frame_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_state_r    <= RUN_IDLE;
+      run_recip_r    <= '0;
+      run_sfd_end_r  <= '0;
+      run_sfd_base_r <= '0;
+      run_rate_r     <= '0;
+      run_fingers_r  <= '0;
+      lead_r         <= '0;
+      lead_short_r   <= '0;
+      lead_ok_r      <= 1'b0;
+      used_r         <= '0;
+      late_r         <= 1'b0;
+    end else begin
+      late_r <= 1'b0;
+      unique case (run_state_r)
+        RUN_IDLE: begin
+          if (next_ready && !run_abort && !i_tl.abort) begin
+            run_state_r    <= RUN_ARM;
+            run_recip_r    <= next_recip_r;
+            run_sfd_end_r  <= next_sfd_idx_r - END_ROUND;
+            run_sfd_base_r <= next_sfd_idx_r - SFD_TO_BASE;
+            run_rate_r     <= next_rate_r;
+            run_fingers_r  <= next_fingers_r;
+          end
+        end
+        // First chip sample of bin 0, seen from the delayed word three
+        // clocks on, when the fingers start counting
+        RUN_ARM: begin
+          lead_r      <= run_sfd_base_r - store_idx;
+          run_state_r <= RUN_CHECK;
+        end
+        RUN_CHECK: begin
+          lead_short_r <= OFFSET_W'(signed'(lead_r));
+          lead_ok_r    <= !(|lead_r[SIDX_W-1:OFFSET_W-1]) || (&lead_r[SIDX_W-1:OFFSET_W-1]);
+          run_state_r  <= RUN_LOAD;
+        end
+        RUN_LOAD: begin
+          used_r      <= ($bits(used_r))'($countones(finger_en));
+          late_r      <= (finger_en != run_fingers_r.used);
+          run_state_r <= RUN_BUSY;
+        end
+        RUN_BUSY: ;
+        default:  run_state_r <= RUN_IDLE;
+      endcase
+      if (run_abort || frame_end) run_state_r <= RUN_IDLE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame end
+  // ---------------------------------------------------------------------------
+  // The back end gives the frame's last sample once the header is decoded.
+  // Blocks are counted from the SFD reference, rounded to the nearest block
+  // so that the drift over the frame does not matter.
+  assign end_span = i_rxhdr.end_idx - run_sfd_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rxhdr_valid_q <= 1'b0;
+      rxhdr_stop_q  <= 1'b0;
+      end_known_r   <= 1'b0;
+      end_blocks_r  <= '0;
+      blocks_out_r  <= '0;
+    end else begin
+      rxhdr_valid_q <= i_rxhdr.valid;
+      rxhdr_stop_q  <= i_rxhdr.stop;
+      if (run_idle) begin
+        end_known_r  <= 1'b0;
+        end_blocks_r <= '0;
+        blocks_out_r <= '0;
+      end else begin
+        if (i_rxhdr.valid && !rxhdr_valid_q && !end_known_r) begin
+          end_known_r <= 1'b1;
+          if (end_span[SIDX_W-1]) end_blocks_r <= '0;
+          else if (end_span[SIDX_W-2:BLOCK_W+9] != '0) end_blocks_r <= '1;
+          else end_blocks_r <= end_span[BLOCK_W+8:9];
+        end
+        if (block_done) blocks_out_r <= blocks_out_r + 1'b1;
+      end
+    end
+  end
+
+  assign frame_end = run_active && ((i_rxhdr.stop && !rxhdr_stop_q) ||
+                                    (end_known_r && blocks_out_r >= end_blocks_r));
+
+  // ---------------------------------------------------------------------------
+  // Fingers
+  // ---------------------------------------------------------------------------
+  logic signed [         1:0]      slip;
+  logic        [ FINGERS-1:0]      req;
+  logic        [ FINGERS-1:0][1:0] slot;
+  desp_block_t [ FINGERS-1:0]      hold;
+  logic        [ FINGERS-1:0]      ack;
+  cplx16_t     [ FINGERS-1:0]      tap;
+  logic signed [OFFSET_W-1:0]      offset      [FINGERS];
+  logic signed [  OFFSET_W:0]      offset_wide [FINGERS];
+  logic signed [OFFSET_W-1:0]      ref_offset;
+  logic                            finger_load;
+
+  assign finger_load = (run_state_r == RUN_LOAD);
+  assign ref_offset  = lead_short_r + OFFSET_W'(TRACKED_BIN);
+
+  for (genvar f = 0; f < FINGERS; f++) begin : g_finger
+    // A finger whose first chip has already passed, or is out of the
+    // counter's reach, stays off for the frame
+    assign offset_wide[f] = (OFFSET_W + 1)'(lead_short_r) + (OFFSET_W + 1)'(run_fingers_r.f[f].bin);
+    assign offset[f] = offset_wide[f][OFFSET_W-1:0];
+    assign finger_en[f]   = run_fingers_r.used[f] && lead_ok_r &&
+                            !(|offset_wide[f][OFFSET_W:OFFSET_W-1]);
+    assign tap[f] = run_fingers_r.f[f].tap;
+
+    mub_rake_finger u_finger (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_run    (run_active),
+        .i_load   (finger_load),
+        .i_enable (finger_en[f]),
+        .i_offset (offset[f]),
+        .i_slip   (slip),
+        .i_samples(store_samples),
+        .i_ack    (ack[f]),
+        .o_req    (req[f]),
+        .o_slot   (slot[f]),
+        .o_hold   (hold[f])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Combining
+  // ---------------------------------------------------------------------------
+  logic        head_ready;
+  comb_block_t head_block;
+  logic        take;
+
+  mub_rake_mrc u_mrc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_run  (run_active),
+      .i_req  (req),
+      .i_slot (slot),
+      .i_hold (hold),
+      .i_tap  (tap),
+      .i_used (used_r),
+      .i_take (take),
+      .o_ack  (ack),
+      .o_ready(head_ready),
+      .o_block(head_block)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tracking and output
+  // ---------------------------------------------------------------------------
+  mub_rake_track u_track (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run       (run_active),
+      .i_ready     (head_ready),
+      .i_block     (head_block),
+      .i_recip     (run_recip_r),
+      .i_base_rate (run_rate_r),
+      .i_ref_load  (finger_load),
+      .i_ref_offset(ref_offset),
+      .o_take      (take),
+      .o_slip      (slip),
+      .o_sym       (track_sym),
+      .o_block_done(block_done)
+  );
+
+  // Symbols stop in the clock after an abort or stop
+  assign o_sym = run_active ? track_sym : '0;
+
+  // ---------------------------------------------------------------------------
+  // Unused inputs
+  // ---------------------------------------------------------------------------
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_cfg, i_rx_cmd.arm, i_rx_cmd.restart, i_tl, run_fingers_r.valid};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_no_sym_while_arming :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    track_sym.valid |-> !(run_state_r inside {RUN_ARM, RUN_CHECK, RUN_LOAD}));
+  a_no_block_past_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (block_done && end_known_r) |-> blocks_out_r < end_blocks_r);
+  a_fingers_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !late_r);
+  a_used_fingers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (run_state_r == RUN_BUSY) |-> used_r != '0);
+
+endmodule

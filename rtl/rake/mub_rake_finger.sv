@@ -1,0 +1,196 @@
+// =============================================================================
+// mub_rake_finger.sv : one RAKE finger despreading MCIDS blocks
+// =============================================================================
+
+module mub_rake_finger
+  import mub_pkg::*;
+  import mub_rake_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_run,
+    input  logic                       i_load,
+    input  logic                       i_enable,
+    input  logic signed [OFFSET_W-1:0] i_offset,
+    input  logic signed [         1:0] i_slip,
+    input  cplx8_t      [   LANES-1:0] i_samples,
+    input  logic                       i_ack,
+    output logic                       o_req,
+    output logic        [         1:0] o_slot,
+    output desp_block_t                o_hold
+);
+
+  // ---------------------------------------------------------------------------
+  // Chip timing
+  // ---------------------------------------------------------------------------
+  // offset_r is the position of the next chip sample relative to lane 0 of
+  // the current delayed word. It counts down by a clock's three samples until
+  // the finger's first chip, and stays within 0 to 2 from then on.
+  logic                       enabled_r;
+  logic signed [OFFSET_W-1:0] offset_r;
+  logic        [ CHIP_IW-1:0] chip_r;
+
+  logic                       waiting;
+  logic                       active;
+  logic signed [         3:0] second_pos;
+  logic                       second;
+  logic        [ CHIP_IW-1:0] chip_b;
+
+  assign waiting    = enabled_r && (offset_r > OFFSET_W'(signed'(2)));
+  assign active     = enabled_r && !waiting;
+  assign second_pos = 4'(offset_r[1:0]) + 4'sd2 + 4'(i_slip);
+  assign second     = active && (second_pos <= 4'sd2);
+  assign chip_b     = chip_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      enabled_r <= 1'b0;
+      offset_r  <= '0;
+      chip_r    <= '0;
+    end else if (i_load) begin
+      enabled_r <= i_enable;
+      offset_r  <= i_offset;
+      chip_r    <= '0;
+    end else if (waiting) begin
+      offset_r <= offset_r - OFFSET_W'(3);
+    end else if (active) begin
+      if (second) begin
+        offset_r <= OFFSET_W'(second_pos - 4'sd1);
+        chip_r   <= chip_r + CHIP_IW'(2);
+      end else begin
+        offset_r <= OFFSET_W'(second_pos - 4'sd3);
+        chip_r   <= chip_b;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chip selection
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic              valid;
+    logic [SYM_IW-1:0] sym;
+    logic              first;
+    logic              last;
+    logic              neg;
+    cplx8_t            x;
+  } chip_t;
+
+  function automatic chip_t pick(input logic valid, input logic [CHIP_IW-1:0] chip,
+                                 input cplx8_t x);
+    chip_t                      result;
+    logic  [CHIP_IW-SYM_IW-1:0] row;
+    result.valid = valid;
+    result.sym   = chip[SYM_IW-1:0];
+    row          = chip[CHIP_IW-1:SYM_IW];
+    result.first = (row == '0);
+    result.last  = (row == '1);
+    result.neg   = ^(row & chip[SYM_IW-1:0]);
+    result.x     = x;
+    return result;
+  endfunction
+
+  function automatic cplx8_t lane(input cplx8_t [LANES-1:0] samples, input logic [1:0] index);
+    unique case (index)
+      2'd1:    return samples[1];
+      2'd2:    return samples[2];
+      default: return samples[0];
+    endcase
+  endfunction
+
+  chip_t chip_a_r;
+  chip_t chip_b_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      chip_a_r <= '0;
+      chip_b_r <= '0;
+    end else begin
+      chip_a_r <= pick(active, chip_r, lane(i_samples, offset_r[1:0]));
+      chip_b_r <= pick(second, chip_b, lane(i_samples, second_pos[1:0]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Despreading
+  // ---------------------------------------------------------------------------
+  // Symbol m collects the 16 chips 16j+m of a block. Row 0 starts a new sum
+  // and row 15 moves the finished sum to the hold register for combining.
+  desp_block_t       acc_r;
+  desp_block_t       hold_r;
+  desp_t             sum_a;
+  desp_t             sum_b;
+  logic              block_done;
+  logic        [1:0] slot_r;
+
+  function automatic desp_t chip_sum(input cplx8_t x, input logic neg, input logic first,
+                                     input desp_t acc);
+    desp_t                    result;
+    logic signed [DESP_W-1:0] x_re;
+    logic signed [DESP_W-1:0] x_im;
+    x_re = DESP_W'(x.re);
+    x_im = DESP_W'(x.im);
+    if (neg) begin
+      x_re = -x_re;
+      x_im = -x_im;
+    end
+    result.re = (first ? '0 : acc.re) + x_re;
+    result.im = (first ? '0 : acc.im) + x_im;
+    return result;
+  endfunction
+
+  assign sum_a = chip_sum(chip_a_r.x, chip_a_r.neg, chip_a_r.first, acc_r[chip_a_r.sym]);
+  assign sum_b = chip_sum(chip_b_r.x, chip_b_r.neg, chip_b_r.first, acc_r[chip_b_r.sym]);
+  assign block_done = (chip_a_r.valid && chip_a_r.last && chip_a_r.sym == '1) ||
+                      (chip_b_r.valid && chip_b_r.last && chip_b_r.sym == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (chip_a_r.valid) begin
+      if (chip_a_r.last) hold_r[chip_a_r.sym] <= sum_a;
+      else acc_r[chip_a_r.sym] <= sum_a;
+    end
+    if (chip_b_r.valid) begin
+      if (chip_b_r.last) hold_r[chip_b_r.sym] <= sum_b;
+      else acc_r[chip_b_r.sym] <= sum_b;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Combining request
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      o_req  <= 1'b0;
+      o_slot <= '0;
+      slot_r <= '0;
+    end else begin
+      if (block_done) begin
+        o_req  <= 1'b1;
+        o_slot <= slot_r;
+        slot_r <= (slot_r == 2'd2) ? 2'd0 : slot_r + 1'b1;
+      end else if (i_ack) begin
+        o_req <= 1'b0;
+      end
+    end
+  end
+
+  assign o_hold = hold_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_offset_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active |-> (offset_r >= 0 && offset_r <= 2));
+  a_distinct_symbols :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (chip_a_r.valid && chip_b_r.valid) |-> (chip_a_r.sym != chip_b_r.sym));
+  // The combiner must have read the held block before row 15 of the next
+  // block overwrites it
+  a_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    (o_req && !i_ack) |-> !((chip_a_r.valid && chip_a_r.last) || (chip_b_r.valid && chip_b_r.last)));
+  a_ack_with_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_ack |-> o_req);
+
+endmodule

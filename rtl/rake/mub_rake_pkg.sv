@@ -1,0 +1,138 @@
+// =============================================================================
+// mub_rake_pkg.sv : RAKE constants and private types
+// =============================================================================
+
+package mub_rake_pkg;
+
+  import mub_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sample store
+  // ---------------------------------------------------------------------------
+  localparam int STORE_DELAY = 2048;
+  localparam int STORE_DEPTH = 682;
+  localparam int STORE_AW = $clog2(STORE_DEPTH);
+  localparam int STORE_W = 1 + LANES * 2 * FE_W;
+
+  // ---------------------------------------------------------------------------
+  // Fingers and combining
+  // ---------------------------------------------------------------------------
+  localparam int FINGER_IW = $clog2(FINGERS);
+  localparam int SYM_IW = $clog2(MCIDS_SYMBOLS);
+  localparam int CHIP_IW = $clog2(MCIDS_CHIPS);
+  localparam int DESP_W = FE_W + 5;
+  localparam int OFFSET_W = 14;
+  localparam int BLOCK_W = 13;
+  localparam int PROD_W = DESP_W + TAP_W;
+  localparam int PROD_SHIFT = 8;
+  localparam int WPROD_W = PROD_W + 1 - PROD_SHIFT;
+  localparam int COMB_W = WPROD_W + FINGER_IW;
+  localparam int SLOTS = 3;
+
+  // Path placed at the SFD reference
+  localparam int TRACKED_BIN = CIR_PEAK_BIN;
+
+  // Second sample of bin 0's first chip, seen from the word three clocks
+  // after the arming clock: 256 - 1 + 3 * 3
+  localparam logic [SIDX_W-1:0] SFD_TO_BASE = SIDX_W'(264);
+  // The SFD reference less half a block, less one, so that a frame's last
+  // sample rounds to whole blocks
+  localparam logic [SIDX_W-1:0] END_ROUND = SIDX_W'(257);
+
+  // ---------------------------------------------------------------------------
+  // Pilot tracking
+  // ---------------------------------------------------------------------------
+  localparam int ANGLE_W = 16;
+  localparam int FRQ_W = 24;
+  localparam int FRQ_FRAC = FRQ_W - ANGLE_W;
+  localparam int KP_SHIFT = 2;
+  localparam int KI_LSHIFT = 3;
+  localparam int KP_SHIFT_ACQ = 1;
+  localparam int KI_LSHIFT_ACQ = 5;
+  localparam int ACQ_BLOCKS = 16;
+  localparam int AMP_FRAC = 2;
+  localparam int AMP_SHIFT = 2;
+  localparam int CORDIC_W = COMB_W + 4;
+  localparam int CORDIC_ITER = 15;
+  localparam int TRIG_W = 16;
+  localparam int TRIG_FRAC = 14;
+  localparam int OUT_SHIFT = 5;
+  localparam int ROT_IN_W = 17;
+
+  // 2^14 / CORDIC gain, the start vector that yields 2^14 cos and sin
+  localparam int CORDIC_X0 = 9949;
+  // 2^15 / CORDIC gain, to take the gain off a vector magnitude
+  localparam int CORDIC_INV = 19898;
+  localparam int CORDIC_INV_FRAC = 15;
+
+  // Four pilots in the pilot sum
+  localparam int PILOT_SHIFT = 2;
+
+  // atan(2^-i) in 2^-16 cycles, padded to a power of two
+  localparam logic [ANGLE_W-1:0] ATAN_TABLE[16] = '{
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd3,
+      16'd1,
+      16'd1,
+      16'd0
+  };
+
+  // Pilot positions of an MCIDS block and the data positions in output order
+  localparam int DATA_POS[CCDM_OUTPUTS] = '{1, 2, 3, 5, 6, 7, 9, 10, 11, 13, 14, 15};
+
+  // ---------------------------------------------------------------------------
+  // Sampling drift
+  // ---------------------------------------------------------------------------
+  // Drift rates are held in 2^-30 samples per sample, and the accumulator
+  // wraps at plus or minus half a sample.
+  localparam int RATE_W = 26;
+  localparam int RATE_SHIFT = 6;
+  localparam int DACC_W = 30;
+  localparam int RECIP_W = 15;
+  localparam int RECIP_SHIFT = 18;
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [DESP_W-1:0] re;
+    logic signed [DESP_W-1:0] im;
+  } desp_t;
+
+  typedef struct packed {
+    logic signed [COMB_W-1:0] re;
+    logic signed [COMB_W-1:0] im;
+  } comb_t;
+
+  typedef desp_t [MCIDS_SYMBOLS-1:0] desp_block_t;
+  typedef comb_t [MCIDS_SYMBOLS-1:0] comb_block_t;
+
+  // Reciprocal of the carrier ratio setting, round(2^16 / ratio2)
+  function automatic logic [RECIP_W-1:0] ratio_recip(input logic [4:0] ratio2);
+    unique case (ratio2)
+      5'd7:    return 15'd9362;
+      5'd8:    return 15'd8192;
+      5'd9:    return 15'd7282;
+      5'd10:   return 15'd6554;
+      5'd11:   return 15'd5958;
+      5'd12:   return 15'd5461;
+      5'd13:   return 15'd5041;
+      5'd14:   return 15'd4681;
+      5'd15:   return 15'd4369;
+      5'd16:   return 15'd4096;
+      default: return (ratio2 > 5'd16) ? 15'd4096 : 15'd10923;
+    endcase
+  endfunction
+
+endpackage

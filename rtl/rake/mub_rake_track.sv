@@ -1,0 +1,383 @@
+// =============================================================================
+// mub_rake_track.sv : pilot phase, amplitude and drift tracking, symbol output
+// =============================================================================
+
+module mub_rake_track
+  import mub_pkg::*;
+  import mub_rake_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_run,
+    input  logic                       i_ready,
+    input  comb_block_t                i_block,
+    input  logic        [ RECIP_W-1:0] i_recip,
+    input  logic signed [  RATE_W-1:0] i_base_rate,
+    input  logic                       i_ref_load,
+    input  logic signed [OFFSET_W-1:0] i_ref_offset,
+    output logic                       o_take,
+    output logic signed [         1:0] o_slip,
+    output mub_sym_s                   o_sym,
+    output logic                       o_block_done
+);
+
+  // ---------------------------------------------------------------------------
+  // Block sequencer
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_PAIRS,
+    ST_PILOT,
+    ST_VECTOR,
+    ST_ERROR,
+    ST_LOOP,
+    ST_UPDATE,
+    ST_ROTATE,
+    ST_EMIT
+  } state_e;
+
+  localparam int EMIT_IW = $clog2(CCDM_OUTPUTS);
+
+  state_e                     state_r;
+  logic                       vector_wait_r;
+  logic                       rotate_wait_r;
+  logic        [ EMIT_IW-1:0] emit_r;
+  logic                       cordic_start;
+  logic                       cordic_rotate;
+  logic                       cordic_done;
+  logic signed [CORDIC_W-1:0] cordic_x;
+  logic signed [CORDIC_W-1:0] cordic_y;
+  logic        [ ANGLE_W-1:0] cordic_angle;
+  logic signed [CORDIC_W-1:0] cordic_x_in;
+  logic signed [CORDIC_W-1:0] cordic_y_in;
+  logic        [ ANGLE_W-1:0] cordic_angle_in;
+  logic                       emit_last;
+
+  assign o_take    = (state_r == ST_IDLE) && i_ready;
+  assign emit_last = (emit_r == EMIT_IW'(CCDM_OUTPUTS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      state_r       <= ST_IDLE;
+      vector_wait_r <= 1'b0;
+      rotate_wait_r <= 1'b0;
+      emit_r        <= '0;
+    end else begin
+      unique case (state_r)
+        ST_IDLE:   if (i_ready) state_r <= ST_PAIRS;
+        ST_PAIRS:  state_r <= ST_PILOT;
+        ST_PILOT:  state_r <= ST_VECTOR;
+        ST_VECTOR: begin
+          vector_wait_r <= 1'b1;
+          if (vector_wait_r && cordic_done) begin
+            vector_wait_r <= 1'b0;
+            state_r       <= ST_ERROR;
+          end
+        end
+        ST_ERROR:  state_r <= ST_LOOP;
+        ST_LOOP:   state_r <= ST_UPDATE;
+        ST_UPDATE: state_r <= ST_ROTATE;
+        ST_ROTATE: begin
+          rotate_wait_r <= 1'b1;
+          if (rotate_wait_r && cordic_done) begin
+            rotate_wait_r <= 1'b0;
+            emit_r        <= '0;
+            state_r       <= ST_EMIT;
+          end
+        end
+        ST_EMIT: begin
+          emit_r <= emit_r + 1'b1;
+          if (emit_last) state_r <= ST_IDLE;
+        end
+        default:   state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block register and pilot sum
+  // ---------------------------------------------------------------------------
+  // Pilots are +1, -1, +1, -1 at positions 0, 4, 8 and 12.
+  comb_block_t                block_r;
+  logic signed [    COMB_W:0] pair_re_r  [2];
+  logic signed [    COMB_W:0] pair_im_r  [2];
+  logic signed [CORDIC_W-1:0] pilot_re_r;
+  logic signed [CORDIC_W-1:0] pilot_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (o_take) block_r <= i_block;
+    pair_re_r[0] <= (COMB_W + 1)'(block_r[0].re) - (COMB_W + 1)'(block_r[4].re);
+    pair_im_r[0] <= (COMB_W + 1)'(block_r[0].im) - (COMB_W + 1)'(block_r[4].im);
+    pair_re_r[1] <= (COMB_W + 1)'(block_r[8].re) - (COMB_W + 1)'(block_r[12].re);
+    pair_im_r[1] <= (COMB_W + 1)'(block_r[8].im) - (COMB_W + 1)'(block_r[12].im);
+    pilot_re_r   <= CORDIC_W'(pair_re_r[0]) + CORDIC_W'(pair_re_r[1]);
+    pilot_im_r   <= CORDIC_W'(pair_im_r[0]) + CORDIC_W'(pair_im_r[1]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // CORDIC
+  // ---------------------------------------------------------------------------
+  logic [ANGLE_W-1:0] theta_hat_r;
+
+  assign cordic_start    = ((state_r == ST_VECTOR) || (state_r == ST_ROTATE)) &&
+                           !vector_wait_r && !rotate_wait_r;
+  assign cordic_rotate = (state_r == ST_ROTATE);
+  assign cordic_x_in = cordic_rotate ? CORDIC_W'(CORDIC_X0) : pilot_re_r;
+  assign cordic_y_in = cordic_rotate ? '0 : pilot_im_r;
+  assign cordic_angle_in = -theta_hat_r;
+
+  mub_rake_cordic u_cordic (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (cordic_start),
+      .i_rotate(cordic_rotate),
+      .i_x     (cordic_x_in),
+      .i_y     (cordic_y_in),
+      .i_angle (cordic_angle_in),
+      .o_done  (cordic_done),
+      .o_x     (cordic_x),
+      .o_y     (cordic_y),
+      .o_angle (cordic_angle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Phase loop and amplitude
+  // ---------------------------------------------------------------------------
+  // Second order: the block is turned back by theta + e/4, the frequency
+  // state gains e/32 and the next block is predicted one frequency step on.
+  // The first block of a frame takes its phase from its own pilots, and the
+  // next 16 blocks use gains of 1/2 and 1/8 to pull in the frequency.
+  localparam int MAG_IN_W = SYM_W + 1;
+  localparam int AMP_W = SYM_W + AMP_FRAC;
+  localparam int COUNT_W = $clog2(ACQ_BLOCKS + 1);
+
+  logic                               have_phase_r;
+  logic        [         COUNT_W-1:0] acq_count_r;
+  logic                               acquiring;
+  logic        [         ANGLE_W-1:0] theta_r;
+  logic signed [           FRQ_W-1:0] freq_r;
+  logic signed [         ANGLE_W-1:0] error_r;
+  logic        [        MAG_IN_W-1:0] mag_in;
+  logic        [MAG_IN_W+RECIP_W-1:0] amp_prod_r;
+  logic        [           AMP_W-1:0] amp_inst;
+  logic        [           AMP_W-1:0] amp_inst_r;
+  logic signed [             AMP_W:0] amp_diff_r;
+  logic        [           AMP_W-1:0] amp_r;
+  logic signed [     FRQ_W+RECIP_W:0] corr_prod_r;
+
+  assign acquiring = (acq_count_r != COUNT_W'(ACQ_BLOCKS));
+  assign mag_in    = ((cordic_x >>> OUT_SHIFT) > CORDIC_W'(2 ** MAG_IN_W - 1)) ?
+                     '1 : MAG_IN_W'(cordic_x >>> OUT_SHIFT);
+  assign amp_inst = AMP_W'(amp_prod_r >> (CORDIC_INV_FRAC + PILOT_SHIFT - AMP_FRAC));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      have_phase_r <= 1'b0;
+      acq_count_r  <= '0;
+      theta_r      <= '0;
+      theta_hat_r  <= '0;
+      freq_r       <= '0;
+      error_r      <= '0;
+      amp_prod_r   <= '0;
+      amp_inst_r   <= '0;
+      amp_diff_r   <= '0;
+      amp_r        <= '0;
+      corr_prod_r  <= '0;
+    end else begin
+      unique case (state_r)
+        ST_ERROR: begin
+          error_r    <= have_phase_r ? signed'(cordic_angle - theta_r) : '0;
+          amp_prod_r <= mag_in * RECIP_W'(CORDIC_INV);
+          if (!have_phase_r) theta_r <= cordic_angle;
+        end
+        ST_LOOP: begin
+          if (acquiring) begin
+            theta_hat_r <= theta_r + ANGLE_W'(error_r >>> KP_SHIFT_ACQ);
+            freq_r      <= freq_r + (FRQ_W'(error_r) <<< KI_LSHIFT_ACQ);
+          end else begin
+            theta_hat_r <= theta_r + ANGLE_W'(error_r >>> KP_SHIFT);
+            freq_r      <= freq_r + (FRQ_W'(error_r) <<< KI_LSHIFT);
+          end
+          amp_inst_r <= amp_inst;
+          amp_diff_r <= signed'((AMP_W + 1)'(amp_inst)) - signed'((AMP_W + 1)'(amp_r));
+        end
+        ST_UPDATE: begin
+          have_phase_r <= 1'b1;
+          if (acquiring) acq_count_r <= acq_count_r + 1'b1;
+          theta_r <= theta_hat_r + ANGLE_W'(freq_r >>> FRQ_FRAC);
+          amp_r       <= have_phase_r ? AMP_W'(signed'((AMP_W + 1)'(amp_r)) +
+                                               (amp_diff_r >>> AMP_SHIFT)) : amp_inst_r;
+          corr_prod_r <= freq_r * signed'({1'b0, i_recip});
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sampling drift
+  // ---------------------------------------------------------------------------
+  // The drift accumulator starts when the tracked path's first header chip
+  // passes. It holds plus or minus half a sample and wraps, and a wrap is a
+  // skip (upward) or a repeat (downward). The loop frequency in cycles per
+  // block over the carrier ratio is the residual drift, with the opposite
+  // sign.
+  logic signed [OFFSET_W-1:0] ref_wait_r;
+  logic                       ref_armed_r;
+  logic                       ref_started_r;
+  logic signed [  RATE_W-1:0] rate_r;
+  logic signed [  RATE_W+1:0] step_r;
+  logic signed [  DACC_W-1:0] drift_r;
+  logic signed [    DACC_W:0] drift_sum;
+
+  assign drift_sum = (DACC_W + 1)'(drift_r) + (DACC_W + 1)'(step_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      ref_wait_r    <= '0;
+      ref_armed_r   <= 1'b0;
+      ref_started_r <= 1'b0;
+      rate_r        <= '0;
+      step_r        <= '0;
+      drift_r       <= '0;
+      o_slip        <= '0;
+    end else begin
+      rate_r <= i_base_rate - RATE_W'(corr_prod_r >>> RECIP_SHIFT);
+      step_r <= (RATE_W + 2)'(rate_r) + ((RATE_W + 2)'(rate_r) <<< 1);
+      o_slip <= '0;
+      if (i_ref_load) begin
+        ref_wait_r  <= i_ref_offset;
+        ref_armed_r <= 1'b1;
+      end else if (ref_armed_r && !ref_started_r) begin
+        ref_wait_r <= ref_wait_r - OFFSET_W'(3);
+        if (ref_wait_r < OFFSET_W'(3)) ref_started_r <= 1'b1;
+      end else if (ref_started_r) begin
+        drift_r <= DACC_W'(drift_sum);
+        if (drift_sum[DACC_W:DACC_W-1] == 2'b01) o_slip <= 2'sd1;
+        if (drift_sum[DACC_W:DACC_W-1] == 2'b10) o_slip <= -2'sd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase correction of the data symbols
+  // ---------------------------------------------------------------------------
+  localparam int ROT_PROD_W = ROT_IN_W + TRIG_W;
+
+  logic signed [    TRIG_W-1:0] cos_r;
+  logic signed [    TRIG_W-1:0] sin_r;
+  logic                         e1_valid_r;
+  logic                         e1_first_r;
+  logic                         e1_last_r;
+  logic signed [  ROT_IN_W-1:0] e1_re_r;
+  logic signed [  ROT_IN_W-1:0] e1_im_r;
+  logic                         e2_valid_r;
+  logic                         e2_first_r;
+  logic                         e2_last_r;
+  logic signed [ROT_PROD_W-1:0] p_ac_r;
+  logic signed [ROT_PROD_W-1:0] p_bs_r;
+  logic signed [ROT_PROD_W-1:0] p_bc_r;
+  logic signed [ROT_PROD_W-1:0] p_as_r;
+  comb_t                        data;
+  logic signed [  ROT_PROD_W:0] rot_re;
+  logic signed [  ROT_PROD_W:0] rot_im;
+  logic signed [  ROT_PROD_W:0] rot_re_r;
+  logic signed [  ROT_PROD_W:0] rot_im_r;
+  logic                         e3_valid_r;
+  logic                         e3_first_r;
+  logic                         e3_last_r;
+
+  function automatic logic signed [ROT_IN_W-1:0] pre_scale(input logic signed [COMB_W-1:0] x);
+    logic signed [COMB_W:0] rounded;
+    rounded = ((COMB_W + 1)'(x) + (COMB_W + 1)'(2 ** (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+    if (rounded > (COMB_W + 1)'(2 ** (ROT_IN_W - 1) - 1)) return {1'b0, {(ROT_IN_W - 1) {1'b1}}};
+    if (rounded < -(COMB_W + 1)'(2 ** (ROT_IN_W - 1))) return {1'b1, {(ROT_IN_W - 1) {1'b0}}};
+    return ROT_IN_W'(rounded);
+  endfunction
+
+  function automatic logic signed [SYM_W-1:0] post_scale(input logic signed [ROT_PROD_W:0] x);
+    logic signed [ROT_PROD_W:0] shifted;
+    shifted = (x + (ROT_PROD_W + 1)'(2 ** (TRIG_FRAC - 1))) >>> TRIG_FRAC;
+    if (shifted > (ROT_PROD_W + 1)'(2 ** (SYM_W - 1) - 1)) return {1'b0, {(SYM_W - 1) {1'b1}}};
+    if (shifted < -(ROT_PROD_W + 1)'(2 ** (SYM_W - 1))) return {1'b1, {(SYM_W - 1) {1'b0}}};
+    return SYM_W'(shifted);
+  endfunction
+
+  always_comb begin
+    data = block_r[0];
+    for (int n = 0; n < CCDM_OUTPUTS; n++) begin
+      if (emit_r == EMIT_IW'(n)) data = block_r[DATA_POS[n]];
+    end
+  end
+
+  logic unused_cordic;
+
+  assign unused_cordic = ^cordic_y[CORDIC_W-1:TRIG_W];
+
+  assign rot_re = (ROT_PROD_W + 1)'(p_ac_r) - (ROT_PROD_W + 1)'(p_bs_r);
+  assign rot_im = (ROT_PROD_W + 1)'(p_bc_r) + (ROT_PROD_W + 1)'(p_as_r);
+
+  always_ff @(posedge i_clk) begin
+    rot_re_r <= rot_re;
+    rot_im_r <= rot_im;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ROTATE && cordic_done) begin
+      cos_r <= TRIG_W'(cordic_x);
+      sin_r <= TRIG_W'(cordic_y);
+    end
+    e1_re_r <= pre_scale(data.re);
+    e1_im_r <= pre_scale(data.im);
+    p_ac_r  <= e1_re_r * cos_r;
+    p_bs_r  <= e1_im_r * sin_r;
+    p_bc_r  <= e1_im_r * cos_r;
+    p_as_r  <= e1_re_r * sin_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      e1_valid_r   <= 1'b0;
+      e1_first_r   <= 1'b0;
+      e1_last_r    <= 1'b0;
+      e2_valid_r   <= 1'b0;
+      e2_first_r   <= 1'b0;
+      e2_last_r    <= 1'b0;
+      e3_valid_r   <= 1'b0;
+      e3_first_r   <= 1'b0;
+      e3_last_r    <= 1'b0;
+      o_sym        <= '0;
+      o_block_done <= 1'b0;
+    end else begin
+      e1_valid_r   <= (state_r == ST_EMIT);
+      e1_first_r   <= (state_r == ST_EMIT) && (emit_r == '0);
+      e1_last_r    <= (state_r == ST_EMIT) && emit_last;
+      e2_valid_r   <= e1_valid_r;
+      e2_first_r   <= e1_first_r;
+      e2_last_r    <= e1_last_r;
+      e3_valid_r   <= e2_valid_r;
+      e3_first_r   <= e2_first_r;
+      e3_last_r    <= e2_last_r;
+      o_sym.valid  <= e3_valid_r;
+      o_sym.first  <= e3_first_r;
+      o_sym.re     <= e3_valid_r ? post_scale(rot_re_r) : '0;
+      o_sym.im     <= e3_valid_r ? post_scale(rot_im_r) : '0;
+      o_sym.amp    <= e3_valid_r ? SYM_W'(amp_r >> AMP_FRAC) : '0;
+      o_block_done <= e3_last_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_slip_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    (o_slip != '0) |=> (o_slip == '0));
+  a_cordic_result_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    cordic_done |-> (state_r == ST_VECTOR || state_r == ST_ROTATE));
+  a_twelve_per_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    o_sym.first |-> o_sym.valid [* CCDM_OUTPUTS] ##1 !o_sym.valid);
+
+endmodule
