@@ -1,0 +1,265 @@
+================================
+mub_acq preamble acquisition
+================================
+
+1 Structure
+===========
+
+Acquisition correlates the front-end samples with the Golay pair, detects
+and confirms a preamble, tracks the pair timing, estimates the carrier
+offset and the drift rate, reads the pair signs, finds the SFD and
+broadcasts the frame timeline (mub_tl_s). It is built from the leaf
+modules given in the following table.
+
+=====================  ==========================================================
+Module                 Function
+=====================  ==========================================================
+mub_acq_golay          nine delay-and-add stages on three lanes, C_a and C_b
+mub_acq_lane_delay     sample delay across the lanes, in flops or in RAM
+mub_acq_metric         1,024-sample delay of the a halves, detection metric,
+                       received energy and threshold
+mub_acq_track          capture of an eight-sample window per pair, confirmation
+                       and peak centroid
+mub_acq_freq           coarse, fine and refined carrier offset, pair parity,
+                       drift rate
+mub_acq_cordic         phase angle of a complex sum
+mub_acq_ctrl           search, timeline, signs, SFD search, release, restarts
+=====================  ==========================================================
+
+2 Correlator
+============
+
+The correlator is the recursion of the air interface (section 2.1) taken
+in reverse. Stage t delays its a branch by 2 D_t samples and forms
+
+.. code-block:: text
+
+   p_t[n] = p_(t-1)[n - 2 D_t] + W_t q_(t-1)[n]
+   q_t[n] = p_(t-1)[n - 2 D_t] - W_t q_(t-1)[n]
+
+from p_0 = q_0 = r, so p_9 = C_a and q_9 = C_b as defined in the design
+description (section 3.5), at every sample offset. Stage t is FE_W + t
+bits wide per rail. A delay of d samples is d / 3 whole clocks plus a lane
+rotation of d mod 3. The delay lines of stages 6, 8 and 9 (43, 86 and 171
+clocks) are kept in mub_ram_1r1w, the others in flops.
+
+Because D_9 = 256, the last stage also gives the correlations of the two
+256-chip halves: h1 (the delayed p_8, first half) and h2 (q_8, second
+half), with C_a = h1 + h2 and C_b = h1 - h2. They drive the coarse offset
+estimate.
+
+The latency from o_smp of the front end to o_corr is 10 clocks, and
+o_corr.idx is the index of lane 0 of the window end. o_corr.valid is low
+for 342 clocks after reset and after every restart of the search.
+
+3 Detection
+===========
+
+The detection metric of sample n (the a peak) is
+
+.. code-block:: text
+
+   m[n] = |C_a[n]|^2 + |C_b[n + 1024]|^2
+
+For this the half correlations are delayed by 1,024 samples in a RAM of
+512 x 192 bits and C_a is formed again after the delay. The received
+energy E is the sum of re^2 + im^2 of the front-end samples over 256
+clocks, updated at the end of each such window. A sample is detected when
+
+.. code-block:: text
+
+   3 m[n] > 8 det_threshold (E / 512)
+
+which is m[n] > 4 det_threshold P for a mean received power P per sample.
+On noise alone the mean of m is 1,024 P, so live.det_threshold is the
+threshold relative to that mean in unsigned 8.8 format. The testbench uses
+2,048 (8 times the noise mean), which a single path at -15 dB per sample
+exceeds by about a factor of two at its peak.
+
+The first detected sample opens a candidate. The largest metric of that
+clock and the next two clocks is the detection, at index P_det. The
+detection is confirmed when a sample within two of P_det + 2,048 is
+detected as well, and the largest such sample is the acquired peak. Without
+it the search resumes at once. Detection starts 684 clocks after a restart,
+when the delayed half correlations have refilled as well.
+
+4 Pair tracking
+===============
+
+The tracked a-peak position T is kept in samples with 16 fraction bits and
+is defined as the centre of the two-sample plateau of a single path less
+half a sample, so that floor(T) is the earlier plateau sample. For each
+pair the eight metric samples from floor(T) - 3 onward are captured. The
+measured offset from the centre sample c is
+
+.. code-block:: text
+
+   x = (m[c+1] - m[c] + 3 (m[c+2] - m[c-1])) / (2 (m[c-1] + m[c] + m[c+1] + m[c+2]))
+
+in 1/64 sample, by a restoring division of seven steps. At confirmation c
+is the acquired peak and T is set to c + x. For every later pair c is
+floor(T) and the next position is
+
+.. code-block:: text
+
+   T' = T + 2048 + drift x 2^-25 + (c + x - T) / 4
+
+A pair with no detected sample among the four around floor(T) is not
+measured, and only the prediction is applied. Three such pairs in a row
+end the frame as a lost lock. tl.peak_idx and tl.peak_frac are floor(T)
+and the next six fraction bits of the predicted position of the pair
+being reported.
+
+5 Carrier offset and drift
+==========================
+
+Pairs are counted from the detected pair (j = 0). Pairs 0 to 3 (the
+detection, the confirmation and pair_num 1 and 2) are measured with the
+NCO at 0. Each pair is measured on the mean of its correlations at
+floor(T) and floor(T) + 1, which holds the full plateau of a single path
+at any fractional delay. The detected pair uses its largest sample
+alone. The pair values give the sums
+
+.. code-block:: text
+
+   Z_c  = sum of conj(h1_a) h2_a - conj(h1_b) h2_b      (step over 512 samples)
+   Z_f  = sum of C_a,j conj(C_a,j-1) - C_b,j conj(C_b,j-1)   (step over 2,048)
+   Z_ab = sum of (-1)^j C_b,j conj(C_a,j)               (step over 1,024)
+
+where the b values are taken 1,024 samples after the a values. After pair
+3 a CORDIC gives the three angles in 2^-16 cycle. A coarse angle beyond
+18,821 (560 kHz) rejects the acquisition. Otherwise the fine step is
+unwrapped to the multiple of a cycle nearest four times the coarse angle,
+and the NCO word is 32 times the unwrapped step. The same step gives the
+expected a-to-b rotation, and the remaining half cycle of Z_ab gives the
+b sign of pair 0 (the alternation of the air interface, section 2.2).
+
+The pair after the load (pair_num 3) flushes the correlator. From
+pair_num 4 each pair measures the residual step Z_r = s (C_a,j
+conj(C_a,j-1) - C_b,j conj(C_b,j-1)), where s is the product of the two
+pair signs, and the word is moved by 32 times its angle divided by n,
+with n = 4 for the first refinement, rising by one per pair up to 32. Each
+new word is loaded into the NCO (fectl.nco_load) after the b peak of the
+pair. tl.freq is the word in use.
+
+The drift rate is
+
+.. code-block:: text
+
+   drift = -freq x 32 / carrier_ratio2          (2^-36 sample per sample)
+
+taken from a table of round(2^20 / carrier_ratio2) and a split multiply,
+and saturated to 24 bits. A positive drift means that the peaks arrive
+later than every 2,048 samples, which is the case for a negative carrier
+offset.
+
+6 Pair signs and SFD
+====================
+
+tl.b_neg is the b sign of the pair relative to its a segment, taken from
+the parity found with the first fine estimate. tl.sign_neg is the sign of
+the whole pair (s_j of the SFD). It is decided when the a peak leaves the
+correlator, from the sign of Re(C_a conj(R)), where C_a is the mean at
+floor(T) and floor(T) + 1 and R is the previous pair's sign-corrected
+C_a + C_b. A wrong decision also turns the reference, so it inverts the
+signs that follow. Signs are valid from pair_num 4 onward,
+and earlier pairs count as positive. The SFD is found on the pair whose
+last eight signs agree with the pattern in at least 7 places, and
+tl.sfd_idx is its peak_idx plus 1,026.
+
+7 Timeline and events
+=====================
+
+The timeline events are given in the following table.
+
+==================  ============================================================
+Event               Clock
+==================  ============================================================
+frame_start         at confirmation, about 1,040 samples after the acquired
+                    pair's a peak. acq_evt.acquired pulses with it, and
+                    pair_num, peak_idx and peak_frac describe pair 0
+pair                for pair_num 1 onward, 5 clocks (14 to 16 samples) after
+                    the pair's a peak reaches o_corr
+est_start           with the pair of pair_num 4
+sfd                 with the pair that completes the SFD, with sfd_idx.
+                    acq_evt.sfd_found pulses with it
+release_fe          when the front end passes rxhdr.end_idx + 1,024, or in
+                    the clock after rxhdr.stop. acq_evt.released pulses
+                    with it
+abort               at an SFD time-out, a rejected coarse offset, a lost lock
+                    or an rx abort before the SFD
+==================  ============================================================
+
+fectl.hold_dc and fectl.hold_agc are high from the pair with est_start
+until release_fe or any restart.
+
+8 Restarts
+==========
+
+The search restarts, with the NCO word set to 0 and the refill times of
+sections 2 and 3, in the cases given in the following table.
+
+=====================================================  ==========================
+Case                                                   Events
+=====================================================  ==========================
+no SFD by pair_num N_rep + 8                           sfd_timeout, tl.abort
+coarse offset beyond 560 kHz                           sfd_timeout, tl.abort
+lock lost for three pairs in a row                     sfd_timeout, tl.abort
+rx_cmd.abort                                           tl.abort before the SFD
+rx_cmd.restart while searching                         none
+release_fe                                             released
+=====================================================  ==========================
+
+A detection that is not confirmed returns to the search without a
+restart. Clearing rx_cmd.arm stops a search but not a frame in progress.
+
+9 Limits
+========
+
+An SFD whose first pair comes before pair_num 4 is not found, and the
+frame ends with an SFD time-out. This happens only when acquisition is
+confirmed on pair N_rep - 4 or later.
+
+The refinement averages pair steps with decreasing gain, which is less
+precise than a straight-line fit of the pair phases. At -15 dB per sample
+the offset at the SFD was within 3.9 kHz of the channel's in the eleven
+frame runs of make test-sim TESTS=unit_acq.
+
+10 Verification
+===============
+
+The acquisition testbench (dv/unit/acq) runs the front end and
+acquisition together on a channel model with a linearly interpolated
+fractional delay, a carrier offset, a matching sampling offset and
+Gaussian noise at -15 dB per sample. Expected values come from the
+testbench's own Golay recursion, a direct 512-tap correlation of the
+front-end samples, and the inserted delay, offset and frame layout. The
+tests are listed in dv/tests/unit_acq.yaml and run with make test-sim
+TESTS=unit_acq. They are given in the following table.
+
+==================  ============================================================
+Test                Checks
+==================  ============================================================
+acq_basic           C_a and C_b of 2,400 samples equal to the direct correlation,
+                    then the frame checks below with no offset
+acq_cfo_pos         frame checks at +319.5 kHz, carrier ratio 8
+acq_cfo_neg         frame checks at -319.5 kHz
+acq_missed          pair 1 missing, so pair 0 is not confirmed. One acquisition,
+                    first tracked pair k = 4 or later
+acq_early_sfd       armed nine pairs late, SFD inside the channel estimate, header
+                    ended by rxhdr.stop
+acq_noise           60 pairs of noise at a threshold of three times the noise
+                    mean, with at least one false alarm, every false alarm
+                    ended and no SFD, then a frame
+acq_abort           abort in mid-preamble, tl.abort, holds released, o_corr.valid
+                    low for 339 to 345 clocks, then a frame
+acq_basic_randinit  acq_basic from a random initial state of mub_acq
+==================  ============================================================
+
+The frame checks are: every tracked peak within one sample of the
+inserted one, every valid pair sign and b sign, every pair reported
+before o_corr.idx passes its peak plus 120, est_start on pair_num 4, the
+holds, sfd_idx plus the peak fraction within 0.75 sample of the SFD
+reference, the carrier offset within 7,987.2 Hz (1 ppm of the carrier)
+and the drift rate to match, and release_fe within three clocks of the
+front end passing the header end plus 1,024.

@@ -1,0 +1,704 @@
+// =============================================================================
+// tb_mub_acq.sv : acquisition testbench with front end and channel
+// =============================================================================
+
+module tb_mub_acq;
+
+  import mub_pkg::*;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam real SAMPLE_RATE = 998.4e6;
+  localparam real CARRIER = 7987.2e6;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam int MAX_FRAMES = 4;
+  localparam int HDR_PAIRS = 4;
+  localparam int SMP_BUF = 16384;
+  localparam int PEAK_TOL_64 = 64;
+  // Accepted carrier-offset error, 1 ppm of the carrier
+  localparam real FREQ_TOL_HZ = 7987.2;
+
+  // ===========================================================================
+  // Clock, reset and device time
+  // ===========================================================================
+  logic                         clk = 1'b0;
+  logic                         rst_n;
+  logic            [TIME_W-1:0] dev_time;
+  longint unsigned              cycle;
+  longint unsigned              max_cycles;
+
+  always #1.5024 clk = ~clk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dev_time <= '0;
+    end else begin
+      dev_time <= dev_time + TIME_W'(TIME_PER_CLK);
+    end
+  end
+
+  // ===========================================================================
+  // DUT: front end and acquisition
+  // ===========================================================================
+  mub_cfg_s                             cfg;
+  mub_live_s                            live;
+  mub_rx_cmd_s                          rx_cmd;
+  mub_rxhdr_s                           rxhdr;
+  logic         [ LANES-1:0][ADC_W-1:0] adc_re;
+  logic         [ LANES-1:0][ADC_W-1:0] adc_im;
+  logic         [GAIN_W-1:0]            gain;
+  mub_smp_s                             smp;
+  mub_fectl_s                           fectl;
+  mub_corr_s                            corr;
+  mub_tl_s                              tl;
+  mub_acq_evt_s                         evt;
+
+  mub_fe u_fe (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_time  (dev_time),
+      .i_cfg   (cfg),
+      .i_live  (live),
+      .i_rx_cmd(rx_cmd),
+      .i_adc_re(adc_re),
+      .i_adc_im(adc_im),
+      .i_fectl (fectl),
+      .i_tl    (tl),
+      .o_gain  (gain),
+      .o_smp   (smp)
+  );
+
+  mub_acq u_acq (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_cfg   (cfg),
+      .i_live  (live),
+      .i_rx_cmd(rx_cmd),
+      .i_smp   (smp),
+      .i_rxhdr (rxhdr),
+      .o_fectl (fectl),
+      .o_corr  (corr),
+      .o_tl    (tl),
+      .o_evt   (evt)
+  );
+
+  // ===========================================================================
+  // Golay pair from the recursion of the air interface
+  // ===========================================================================
+  int golay_a[GOLAY_LEN];
+  int golay_b[GOLAY_LEN];
+
+  function automatic void build_golay();
+    int a[$];
+    int b[$];
+    int na[$];
+    int nb[$];
+    int len;
+    int delay;
+    int weight;
+    a   = '{1};
+    b   = '{1};
+    len = 1;
+    for (int t = 0; t < GOLAY_STAGES; t++) begin
+      delay  = GOLAY_DELAY[t];
+      weight = GOLAY_WEIGHT_NEG[t] ? -1 : 1;
+      na.delete();
+      nb.delete();
+      for (int n = 0; n < len + delay; n++) begin
+        int av;
+        int bv;
+        av = (n < len) ? a[n] : 0;
+        bv = (n >= delay && n - delay < len) ? b[n-delay] : 0;
+        na.push_back(av + weight * bv);
+        nb.push_back(av - weight * bv);
+      end
+      a   = na;
+      b   = nb;
+      len = len + delay;
+    end
+    for (int c = 0; c < GOLAY_LEN; c++) begin
+      golay_a[c] = a[c];
+      golay_b[c] = b[c];
+    end
+  endfunction
+
+  // ===========================================================================
+  // Frames on the channel
+  // ===========================================================================
+  // Each frame is a chip sequence held for two samples, delayed by
+  // start + delay samples, stretched by (1 + ppm) and turned by the offset.
+  typedef struct {
+    bit     active;
+    longint start;
+    real    delay;
+    real    ppm;
+    real    freq_hz;
+    real    amp;
+    real    phase;
+    int     n_rep;
+    int     blank_pair;
+    int     chips[];
+  } frame_t;
+
+  frame_t frames      [MAX_FRAMES];
+  int     num_frames;
+  real    noise_sigma;
+
+  function automatic void add_frame(longint start, real delay, real freq_hz, real amp, int n_rep,
+                                    int blank_pair);
+    int total;
+    int pos;
+    frame_t f;
+    f.active     = 1'b1;
+    f.start      = start;
+    f.delay      = delay;
+    f.freq_hz    = freq_hz;
+    f.ppm        = freq_hz / CARRIER;
+    f.amp        = amp;
+    f.phase      = TWO_PI * real'($urandom_range(0, 999)) / 1000.0;
+    f.n_rep      = n_rep;
+    f.blank_pair = blank_pair;
+    total        = (n_rep + SFD_PAIRS + HDR_PAIRS) * 2 * GOLAY_LEN;
+    f.chips      = new[total];
+    pos          = 0;
+    for (int k = 0; k < n_rep + SFD_PAIRS; k++) begin
+      int sign;
+      int alt;
+      sign = 1;
+      if (k >= n_rep && SFD_NEG[k-n_rep]) begin
+        sign = -1;
+      end
+      alt = (k % 2 == 0) ? 1 : -1;
+      for (int c = 0; c < GOLAY_LEN; c++) begin
+        f.chips[pos] = (k == blank_pair) ? 0 : sign * golay_a[c];
+        pos++;
+      end
+      for (int c = 0; c < GOLAY_LEN; c++) begin
+        f.chips[pos] = (k == blank_pair) ? 0 : sign * alt * golay_b[c];
+        pos++;
+      end
+    end
+    while (pos < total) begin
+      f.chips[pos] = ($urandom_range(0, 1) == 1) ? 1 : -1;
+      pos++;
+    end
+    frames[num_frames] = f;
+    num_frames++;
+  endfunction
+
+  // Transmitted sample at a real sample time, linearly interpolated
+  function automatic real tx_sample(int fi, real t);
+    int  i;
+    real mu;
+    real s0;
+    real s1;
+    int  len;
+    len = frames[fi].chips.size() * 2;
+    if (t < 0.0 || t >= real'(len - 1)) begin
+      return 0.0;
+    end
+    i  = int'($floor(t));
+    mu = t - real'(i);
+    s0 = real'(frames[fi].chips[i/2]);
+    s1 = real'(frames[fi].chips[(i+1)/2]);
+    return (1.0 - mu) * s0 + mu * s1;
+  endfunction
+
+  function automatic real fabs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom_range(1, 1000000))) / 1000001.0;
+    u2 = (real'($urandom_range(0, 1000000))) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  function automatic logic [ADC_W-1:0] adc_code(real value);
+    int code;
+    code = int'($floor(value + 0.5));
+    if (code > 31) code = 31;
+    if (code < -32) code = -32;
+    return ADC_W'(code);
+  endfunction
+
+  // Channel output at port sample index n
+  task automatic channel(input longint n, output logic [ADC_W-1:0] re, output logic [ADC_W-1:0] im);
+    real sum_re;
+    real sum_im;
+    sum_re = noise_sigma * gauss();
+    sum_im = noise_sigma * gauss();
+    for (int fi = 0; fi < num_frames; fi++) begin
+      real t;
+      real x;
+      real ph;
+      if (!frames[fi].active) continue;
+      t = (real'(n - frames[fi].start) - frames[fi].delay) * (1.0 + frames[fi].ppm);
+      x = tx_sample(fi, t);
+      if (x != 0.0) begin
+        ph = frames[fi].phase + TWO_PI * frames[fi].freq_hz * real'(n) / SAMPLE_RATE;
+        sum_re += frames[fi].amp * x * $cos(ph);
+        sum_im += frames[fi].amp * x * $sin(ph);
+      end
+    end
+    re = adc_code(sum_re);
+    im = adc_code(sum_im);
+  endtask
+
+  always @(posedge clk) begin
+    longint base;
+    base = longint'(dev_time[TIME_W-1:TIME_W-SIDX_W]);
+    for (int k = 0; k < LANES; k++) begin
+      logic [ADC_W-1:0] re;
+      logic [ADC_W-1:0] im;
+      channel(base + LANES + k, re, im);
+      adc_re[k] <= re;
+      adc_im[k] <= im;
+    end
+  end
+
+  // Expected a peak of pair k (earlier plateau sample) and SFD reference
+  function automatic real expected_peak(int fi, int k);
+    return real'(frames[fi].start) + frames[fi].delay
+         + real'(k * PAIR_SAMPLES + 2 * (GOLAY_LEN - 1)) / (1.0 + frames[fi].ppm);
+  endfunction
+
+  function automatic real expected_sfd(int fi);
+    return real'(frames[fi].start) + frames[fi].delay
+         + real'((frames[fi].n_rep + SFD_PAIRS) * PAIR_SAMPLES) / (1.0 + frames[fi].ppm);
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  int errors;
+  int checks;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  // Front-end output kept by index for the direct correlation
+  logic signed [FE_W-1:0] smp_re_buf      [SMP_BUF];
+  logic signed [FE_W-1:0] smp_im_buf      [SMP_BUF];
+  longint                 corr_check_from;
+  longint                 corr_check_to;
+  int                     corr_checked;
+
+  always @(posedge clk) begin
+    if (rst_n && smp.valid) begin
+      for (int k = 0; k < LANES; k++) begin
+        smp_re_buf[(smp.idx+k)%SMP_BUF] = smp.s[k].re;
+        smp_im_buf[(smp.idx+k)%SMP_BUF] = smp.s[k].im;
+      end
+    end
+  end
+
+  // Direct 512-tap correlation of the same samples
+  always @(posedge clk) begin
+    if (rst_n && corr.valid && corr.idx >= corr_check_from && corr.idx < corr_check_to) begin
+      for (int k = 0; k < LANES; k++) begin
+        longint n;
+        int     ca_re;
+        int     ca_im;
+        int     cb_re;
+        int     cb_im;
+        n = corr.idx + k;
+        ca_re = 0;
+        ca_im = 0;
+        cb_re = 0;
+        cb_im = 0;
+        for (int c = 0; c < GOLAY_LEN; c++) begin
+          longint m;
+          m = n - 2 * (GOLAY_LEN - 1 - c);
+          ca_re += golay_a[c] * int'(smp_re_buf[m%SMP_BUF]);
+          ca_im += golay_a[c] * int'(smp_im_buf[m%SMP_BUF]);
+          cb_re += golay_b[c] * int'(smp_re_buf[m%SMP_BUF]);
+          cb_im += golay_b[c] * int'(smp_im_buf[m%SMP_BUF]);
+        end
+        corr_checked++;
+        check(
+            ca_re == int'(corr.ca[k].re) && ca_im == int'(corr.ca[k].im)
+              && cb_re == int'(corr.cb[k].re) && cb_im == int'(corr.cb[k].im),
+            $sformatf(
+            "correlation at %0d: got (%0d,%0d)/(%0d,%0d) expected (%0d,%0d)/(%0d,%0d)",
+            n,
+            corr.ca[k].re,
+            corr.ca[k].im,
+            corr.cb[k].re,
+            corr.cb[k].im,
+            ca_re,
+            ca_im,
+            cb_re,
+            cb_im
+            ));
+      end
+    end
+  end
+
+  // Timeline record
+  int     acquired_count;
+  int     sfd_count;
+  int     timeout_count;
+  int     release_count;
+  int     abort_count;
+  int     pair_count;
+  longint last_sfd_idx;
+  real    last_sfd_pos;
+  longint last_acq_cycle;
+  int     est_pair;
+  bit     hold_seen;
+  int     sign_errors;
+  int     peak_errors;
+  int     frame_under_test;
+  real    worst_peak_err;
+  real    last_freq_hz;
+  longint last_drift;
+  int     last_pair_num;
+  int     first_pair_k;
+  bit     hdr_stop;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (evt.acquired) begin
+        acquired_count++;
+        last_acq_cycle = cycle;
+        $display("%0d: acquired", cycle);
+      end
+      if (evt.sfd_timeout) begin
+        timeout_count++;
+        $display("%0d: sfd time-out", cycle);
+      end
+      if (tl.abort) begin
+        abort_count++;
+      end
+      if (evt.released) begin
+        release_count++;
+        $display("%0d: released", cycle);
+      end
+      if (tl.pair && frame_under_test >= 0) begin
+        real exp_pos;
+        real got_pos;
+        int  k;
+        got_pos = real'(tl.peak_idx) + real'(tl.peak_frac) / 64.0;
+        k = int'($floor((got_pos - real'(frames[frame_under_test].start)
+                        - real'(2 * (GOLAY_LEN - 1))) / real'(PAIR_SAMPLES) + 0.5));
+        exp_pos = expected_peak(frame_under_test, k);
+        pair_count++;
+        last_pair_num = tl.pair_num;
+        if (tl.pair_num == 1) begin
+          first_pair_k = k;
+        end
+        $display("%0d: pair %0d k %0d pos %0.3f exp %0.3f freq %0.1f Hz neg %0d b %0d lag %0d",
+                 cycle, tl.pair_num, k, got_pos, exp_pos,
+                 real'(tl.freq) * SAMPLE_RATE / 4294967296.0, tl.sign_neg, tl.b_neg,
+                 longint'(corr.idx) - longint'(tl.peak_idx));
+        if (fabs(got_pos - exp_pos) > fabs(worst_peak_err)) begin
+          worst_peak_err = got_pos - exp_pos;
+        end
+        if (fabs(got_pos - exp_pos) > real'(PEAK_TOL_64) / 64.0) begin
+          peak_errors++;
+          fail($sformatf(
+               "pair %0d (k=%0d): peak %0.3f expected %0.3f", tl.pair_num, k, got_pos, exp_pos));
+        end
+        if (tl.est_start) begin
+          est_pair = tl.pair_num;
+        end
+        check(longint'(corr.idx) < longint'(tl.peak_idx) + 120, $sformatf(
+              "pair %0d reported with the correlator at %0d, peak %0d",
+              tl.pair_num,
+              corr.idx,
+              tl.peak_idx
+              ));
+        if (tl.sign_valid) begin
+          bit exp_neg;
+          bit exp_b_neg;
+          exp_neg   = (k >= frames[frame_under_test].n_rep)
+                      && SFD_NEG[k-frames[frame_under_test].n_rep];
+          exp_b_neg = (k % 2) == 1;
+          checks++;
+          if (tl.sign_neg != exp_neg || tl.b_neg != exp_b_neg) begin
+            sign_errors++;
+            fail($sformatf(
+                 "pair %0d (k=%0d): sign %0d b %0d expected %0d %0d",
+                 tl.pair_num,
+                 k,
+                 tl.sign_neg,
+                 tl.b_neg,
+                 exp_neg,
+                 exp_b_neg
+                 ));
+          end
+        end
+      end
+      if (tl.sfd) begin
+        sfd_count++;
+        last_sfd_idx = tl.sfd_idx;
+        last_sfd_pos = real'(tl.sfd_idx) + real'(tl.peak_frac) / 64.0;
+        last_freq_hz = real'(tl.freq) * SAMPLE_RATE / 4294967296.0;
+        last_drift   = tl.drift;
+        $display("%0d: SFD at %0d, freq %0.1f Hz, drift %0d", cycle, tl.sfd_idx, last_freq_hz,
+                 tl.drift);
+      end
+      if (fectl.hold_dc) begin
+        hold_seen = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > max_cycles) begin
+      $display("TEST FAILED");
+      $fatal(1, "watchdog: %0d clocks", cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  task automatic wait_clocks(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic longint now_idx();
+    return longint'(dev_time[TIME_W-1:TIME_W-SIDX_W]);
+  endfunction
+
+  task automatic wait_event(ref int counter, input int target, input int limit, input string what);
+    int waited;
+    waited = 0;
+    while (counter < target && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(counter >= target, $sformatf("%s not seen within %0d clocks", what, limit));
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    wait_clocks(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Frame start a little after now, so the receiver has refilled
+  function automatic longint start_after(int clocks);
+    return now_idx() + longint'(clocks * LANES);
+  endfunction
+
+  // Single frame: acquisition, pair timeline, offset and SFD
+  task automatic run_frame(real delay, real freq_hz, real amp, int n_rep, int blank_pair,
+                           int arm_delay_pairs);
+    int fi;
+    real exp_word;
+    real got_word;
+    real exp_drift;
+    longint start;
+    start = start_after(1200);
+    fi = num_frames;
+    cfg.n_rep = 8'(n_rep);
+    add_frame(start, delay, freq_hz, amp, n_rep, blank_pair);
+    frame_under_test = fi;
+    if (arm_delay_pairs > 0) begin
+      @(negedge clk);
+      rx_cmd.arm = 1'b0;
+      wait_clocks(1200 + arm_delay_pairs * PAIR_SAMPLES / LANES);
+      @(negedge clk);
+      rx_cmd.arm = 1'b1;
+    end
+    wait_event(sfd_count, 1, (n_rep + SFD_PAIRS + 4) * 700 + 2000, "SFD");
+    if (sfd_count >= 1) begin
+      real exp_sfd;
+      exp_sfd = expected_sfd(fi);
+      // sfd_idx holds the whole sample of the tracked peak, peak_frac the rest
+      check(fabs(last_sfd_pos - exp_sfd) <= 0.75, $sformatf(
+            "sfd_idx %0d with fraction %0.3f, expected %0.3f", last_sfd_idx, last_sfd_pos, exp_sfd
+            ));
+      exp_word = freq_hz / SAMPLE_RATE * 4294967296.0;
+      got_word = last_freq_hz / SAMPLE_RATE * 4294967296.0;
+      check(fabs(last_freq_hz - freq_hz) <= FREQ_TOL_HZ, $sformatf(
+            "carrier offset %0.1f Hz expected %0.1f Hz", last_freq_hz, freq_hz));
+      exp_drift = -freq_hz / CARRIER * 68719476736.0;
+      check(fabs(real'(last_drift) - exp_drift) <= FREQ_TOL_HZ / CARRIER * 68719476736.0, $sformatf(
+            "drift %0d expected %0.0f", last_drift, exp_drift));
+      check(est_pair == 4, $sformatf("est_start on pair %0d", est_pair));
+      check(hold_seen, "hold_dc never asserted");
+      check(fectl.hold_dc && fectl.hold_agc, "holds released before the header end");
+      $display("frame: freq %0.1f Hz (word %0.0f, expected %0.0f), worst peak error %0.3f",
+               last_freq_hz, got_word, exp_word, worst_peak_err);
+    end
+
+    if (hdr_stop) begin
+      // Header error: release in the clock after the stop
+      wait_clocks(100);
+      @(negedge clk);
+      rxhdr.stop = 1'b1;
+      @(negedge clk);
+      rxhdr.stop = 1'b0;
+      wait_clocks(2);
+      check(release_count == 1, $sformatf("%0d releases after the header stop", release_count));
+    end else begin
+      // Header end 600 samples after the SFD reference, release 1,024 samples later
+      @(negedge clk);
+      rxhdr.end_idx = SIDX_W'(last_sfd_idx + 600);
+      rxhdr.valid   = 1'b1;
+      @(negedge clk);
+      rxhdr.valid = 1'b0;
+      wait_event(release_count, 1, 1200, "release");
+      check(smp.idx + 2 >= rxhdr.end_idx + SEG_SAMPLES, $sformatf(
+            "released at front-end index %0d, end %0d", smp.idx, rxhdr.end_idx));
+      check(smp.idx + 2 < rxhdr.end_idx + SEG_SAMPLES + 3 * LANES, $sformatf(
+            "released late, at front-end index %0d, end %0d", smp.idx, rxhdr.end_idx));
+    end
+    check(!fectl.hold_dc && !fectl.hold_agc, "holds kept after release");
+    frames[fi].active = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  string test_name;
+  int    seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+
+    max_cycles         = 200000;
+    errors             = 0;
+    checks             = 0;
+    num_frames         = 0;
+    noise_sigma        = 8.0;
+    frame_under_test   = -1;
+    est_pair           = -1;
+    corr_check_from    = 0;
+    corr_check_to      = 0;
+
+    cfg                = '0;
+    cfg.n_rep          = 8'd16;
+    cfg.n_cir          = 7'd8;
+    cfg.carrier_ratio2 = 5'd16;
+    live               = '0;
+    live.det_threshold = 16'd2048;
+    rx_cmd             = '0;
+    rxhdr              = '0;
+    rst_n              = 1'b0;
+    build_golay();
+
+    do_reset();
+    @(negedge clk);
+    rx_cmd.arm = 1'b1;
+
+    case (test_name)
+
+      // Correlator against a direct correlation, then one frame at -15 dB
+      "basic": begin
+        real delay;
+        delay = real'($urandom_range(0, 63)) / 64.0;
+        corr_check_from = start_after(1200) + 400;
+        corr_check_to = corr_check_from + 2400;
+        run_frame(delay, 0.0, 2.0, 16, -1, 0);
+        check(corr_checked >= 2000, $sformatf("only %0d correlations checked", corr_checked));
+      end
+
+      // Highest offset, both signs, carrier ratio 8 with matching drift
+      "cfo_pos": run_frame(real'($urandom_range(0, 63)) / 64.0, 319.5e3, 2.0, 16, -1, 0);
+      "cfo_neg": run_frame(real'($urandom_range(0, 63)) / 64.0, -319.5e3, 2.0, 16, -1, 0);
+
+      // Pair 1 missing, so a detection on pair 0 is not confirmed and
+      // acquisition confirms on pair 3 or later
+      "missed": begin
+        run_frame(0.25, 100.0e3, 2.0, 20, 1, 0);
+        check(acquired_count == 1, $sformatf("%0d acquisitions", acquired_count));
+        check(first_pair_k >= 4, $sformatf("first tracked pair is k=%0d", first_pair_k));
+      end
+
+      // Armed late, so the SFD arrives inside the channel estimate, and the
+      // header ends with an error
+      "early_sfd": begin
+        hdr_stop = 1'b1;
+        run_frame(0.5, -50.0e3, 2.0, 16, -1, 9);
+      end
+
+      // Noise alone: no SFD, and every false alarm ends in a time-out
+      "noise": begin
+        int waited;
+        // Threshold at three times the noise mean, so false alarms happen
+        live.det_threshold = 16'd768;
+        wait_clocks(60 * PAIR_SAMPLES / LANES);
+        @(negedge clk);
+        live.det_threshold = 16'd2048;
+        waited = 0;
+        while (acquired_count != timeout_count && waited < 30 * PAIR_SAMPLES / LANES) begin
+          @(posedge clk);
+          waited++;
+        end
+        $display("noise: %0d false alarms, %0d ended", acquired_count, timeout_count);
+        check(sfd_count == 0, $sformatf("%0d false SFDs", sfd_count));
+        check(acquired_count >= 1, "no false alarm at three times the noise mean");
+        check(acquired_count == timeout_count, $sformatf(
+              "%0d false alarms, %0d ended", acquired_count, timeout_count));
+        // A frame after the noise must still be found
+        acquired_count = 0;
+        run_frame(0.0, 0.0, 2.0, 16, -1, 0);
+      end
+
+      // Abort in mid-preamble, refill, then the next frame
+      "abort": begin
+        longint start;
+        int     invalid_clocks;
+        start = start_after(1200);
+        add_frame(start, 0.0, 150.0e3, 2.0, 32, -1);
+        frame_under_test = 0;
+        wait_event(acquired_count, 1, 12000, "acquisition");
+        wait_clocks(6 * PAIR_SAMPLES / LANES);
+        @(negedge clk);
+        rx_cmd.abort = 1'b1;
+        @(negedge clk);
+        rx_cmd.abort = 1'b0;
+        wait_clocks(2);
+        check(abort_count == 1, "no tl.abort after rx abort");
+        check(!fectl.hold_dc, "hold kept after abort");
+        invalid_clocks = 0;
+        while (!corr.valid && invalid_clocks < 1000) begin
+          @(posedge clk);
+          invalid_clocks++;
+        end
+        check(invalid_clocks >= 339 && invalid_clocks <= 345, $sformatf(
+              "correlator refill took %0d clocks", invalid_clocks));
+        frames[0].active = 1'b0;
+        frame_under_test = -1;
+        wait_clocks(2000);
+        run_frame(0.75, -200.0e3, 2.0, 16, -1, 0);
+        check(sfd_count == 1, $sformatf("%0d SFDs", sfd_count));
+      end
+
+      default: fail($sformatf("unknown test %s", test_name));
+
+    endcase
+
+    wait_clocks(10);
+    $display("%0d checks, %0d errors, %0d pairs", checks, errors, pair_count);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
