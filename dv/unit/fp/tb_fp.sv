@@ -1,0 +1,399 @@
+// =============================================================================
+// tb_fp.sv : first-path and timestamp unit testbench
+// =============================================================================
+
+module tb_fp;
+
+  import mub_pkg::*;
+
+  localparam int WATCHDOG = 200_000;
+  localparam real PI = 3.14159265358979;
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  mub_cfg_s    cfg;
+  mub_live_s   live;
+  mub_rx_cmd_s rx_cmd;
+  mub_tl_s     tl;
+  mub_est_s    est;
+  mub_win_s    win;
+  mub_ts_s     ts;
+
+  always #1.5024 clk = ~clk;
+
+  mub_fp dut (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_cfg   (cfg),
+      .i_live  (live),
+      .i_rx_cmd(rx_cmd),
+      .i_tl    (tl),
+      .i_est   (est),
+      .i_win   (win),
+      .o_ts    (ts)
+  );
+
+  int     errors = 0;
+  int     checks = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  task automatic check_eq(input string what, input longint got, input longint want);
+    checks++;
+    if (got != want) fail($sformatf("%s: got %0d, expected %0d", what, got, want));
+  endtask
+
+  task automatic check_near(input string what, input real got, input real want, input real tol);
+    checks++;
+    if (got > want + tol || got < want - tol) begin
+      fail($sformatf("%s: got %0.2f, expected %0.2f within %0.2f", what, got, want, tol));
+    end
+  endtask
+
+  // ===========================================================================
+  // Estimate shapes
+  // ===========================================================================
+  // A path at tau gives the band-limited two-sample plateau sinc(x) + sinc(x-1)
+  typedef struct {
+    real tau;
+    real amp;
+    real phase;
+  } path_t;
+
+  function automatic real sinc(input real x);
+    if (x == 0.0) return 1.0;
+    return $sin(PI * x) / (PI * x);
+  endfunction
+
+  real    bin_re [1024];
+  real    bin_im [1024];
+  longint mags [1024];
+
+  task automatic make_bins(input path_t paths[$], input real noise);
+    for (int b = 0; b < 1024; b++) begin
+      real nr, ni;
+      // Noise of fixed magnitude and random phase keeps the floor exact
+      nr = $cos(2.0 * PI * ($urandom_range(9999) / 10000.0));
+      ni = $sin(2.0 * PI * ($urandom_range(9999) / 10000.0));
+      bin_re[b] = noise * nr;
+      bin_im[b] = noise * ni;
+      foreach (paths[p]) begin
+        real h;
+        h = sinc(b - paths[p].tau) + sinc(b - paths[p].tau - 1.0);
+        bin_re[b] += paths[p].amp * h * $cos(paths[p].phase);
+        bin_im[b] += paths[p].amp * h * $sin(paths[p].phase);
+      end
+      mags[b] = longint'($sqrt(bin_re[b] * bin_re[b] + bin_im[b] * bin_im[b]));
+    end
+  endtask
+
+  // ===========================================================================
+  // Timestamp formula of the unit description
+  // ===========================================================================
+  typedef struct {
+    longint anchor;
+    longint sfd_idx;
+    longint drift;
+    int     pairs;
+    int     step_acc;
+    int     ant_delay;
+  } frame_t;
+
+  function automatic longint floor_div(input longint num, input longint den);
+    longint q;
+    q = num / den;
+    if ((num % den != 0) && ((num < 0) != (den < 0))) q--;
+    return q;
+  endfunction
+
+  function automatic longint formula(input frame_t f, input int peak_bin, input int fp_offset);
+    longint last, base, groups, recip, step_term, span, drift_term, value;
+    last       = ((f.sfd_idx - f.anchor - 2) & ((64'd1 << 34) - 1)) >> 11;
+    last       = last & 2047;
+    base       = f.anchor + 2048 * last + 770 + peak_bin;
+    groups     = f.pairs / 2;
+    recip      = (65536 + groups / 2) / groups;
+    step_term  = floor_div(f.step_acc * recip + 512, 1024);
+    span       = 2048 * last - 1024 * (f.pairs - 1) + 514;
+    drift_term = floor_div(f.drift * span + (64'd1 << 29), 64'd1 << 30);
+    value      = 64 * base - fp_offset + step_term + drift_term - f.ant_delay;
+    return value & ((64'd1 << 40) - 1);
+  endfunction
+
+  // ===========================================================================
+  // Driving one frame
+  // ===========================================================================
+  mub_ts_s got;
+  int      got_count;
+
+  always @(posedge clk) begin
+    if (ts.valid) begin
+      got       <= ts;
+      got_count <= got_count + 1;
+    end
+  end
+
+  task automatic drive(input frame_t f, input int peak_bin, input bit empty, input bit sfd_first,
+                       input bit ant_sel);
+    got_count      = 0;
+    cfg.ant_sel    = ant_sel;
+    cfg.ant_delay0 = 16'(ant_sel ? 0 : f.ant_delay);
+    cfg.ant_delay1 = 16'(ant_sel ? f.ant_delay : 0);
+    @(negedge clk);
+    tl.frame_start = 1'b1;
+    @(negedge clk);
+    tl.frame_start = 1'b0;
+    cfg.ant_delay0 = 16'hdead;
+    cfg.ant_delay1 = 16'hbeef;
+    repeat (10) @(negedge clk);
+    if (sfd_first) begin
+      tl.sfd     = 1'b1;
+      tl.sfd_idx = SIDX_W'(f.sfd_idx);
+      tl.drift   = DRIFT_W'(f.drift);
+      @(negedge clk);
+      tl.sfd = 1'b0;
+    end
+    est.valid     = 1'b1;
+    est.peak_bin  = 10'(peak_bin);
+    est.peak_mag  = MAG_W'(mags[peak_bin]);
+    est.after_mag = MAG_W'(mags[(peak_bin+1)%1024]);
+    est.anchor    = SIDX_W'(f.anchor);
+    est.step_acc  = 12'(f.step_acc);
+    est.pairs     = 7'(f.pairs);
+    est.empty     = empty;
+    est.noise     = MAG_W'(noise_floor());
+    @(negedge clk);
+    est.valid = 1'b0;
+    repeat (3) @(negedge clk);
+    if (f.pairs != 0) begin
+      for (int beat = 0; beat < 43; beat++) begin
+        win.valid = 1'b1;
+        win.first = (beat == 0);
+        for (int lane = 0; lane < LANES; lane++) begin
+          win.mag[lane] = MAG_W'(mags[(peak_bin-128+3*beat+lane+1024)%1024]);
+        end
+        @(negedge clk);
+      end
+      win = '0;
+    end
+    repeat (20) @(negedge clk);
+    if (!sfd_first) begin
+      tl.sfd     = 1'b1;
+      tl.sfd_idx = SIDX_W'(f.sfd_idx);
+      tl.drift   = DRIFT_W'(f.drift);
+      @(negedge clk);
+      tl.sfd = 1'b0;
+    end
+    repeat (60) @(negedge clk);
+    check_eq("ts count", got_count, 1);
+  endtask
+
+  function automatic longint noise_floor();
+    longint sum;
+    sum = 0;
+    for (int b = 0; b < 128; b++) sum += mags[b];
+    return sum >> 7;
+  endfunction
+
+  function automatic longint wrap_diff(input longint got_value, input real want);
+    longint diff;
+    diff = (got_value - longint'(want)) & ((64'd1 << 40) - 1);
+    if (diff >= (64'd1 << 39)) diff -= (64'd1 << 40);
+    return diff;
+  endfunction
+
+  function automatic int find_peak();
+    int best;
+    best = 0;
+    for (int b = 0; b < 1024; b++) begin
+      if (mags[b] > mags[best]) best = b;
+    end
+    return best;
+  endfunction
+
+  // One frame with a known first path; checks offset, formula and truth
+  task automatic run_case(input string name, input path_t paths[$], input real noise,
+                          input real first_tau, input real tol, input bit want_valid,
+                          input bit sfd_first = 1'b0, input bit ant_sel = 1'b0);
+    frame_t f;
+    int     peak_bin;
+    real    offset_true;
+    real    ts_true;
+    make_bins(paths, noise);
+    peak_bin    = find_peak();
+    f.anchor    = 64'd17179860000 + $urandom_range(5000);
+    f.pairs     = 8;
+    f.step_acc  = 0;
+    f.drift     = 0;
+    f.ant_delay = 300 + $urandom_range(200);
+    f.sfd_idx   = f.anchor + 2048 * 30 + 1026 + $urandom_range(16) - 8;
+    drive(f, peak_bin, 1'b0, sfd_first, ant_sel);
+    check_eq({name, " invalid"}, got.invalid, !want_valid);
+    if (!want_valid) return;
+    offset_true = 64.0 * (peak_bin - first_tau);
+    ts_true     = 64.0 * (f.anchor - 256 + first_tau + 2048 * 30 + 1026) - f.ant_delay;
+    check_near({name, " fp_offset"}, real'(got.fp_offset), offset_true, tol);
+    check_eq({name, " formula"}, got.ts, formula(f, peak_bin, got.fp_offset));
+    check_near({name, " ts error"}, real'(wrap_diff(got.ts, ts_true)), 0.0, tol + 1.0);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic test_single();
+    for (int step = 0; step < 16; step++) begin
+      path_t paths[$];
+      real   tau;
+      tau = 256.0 + step / 16.0 - 0.5;
+      paths.push_back('{tau: tau, amp: 400000.0, phase: 0.7 * step});
+      run_case($sformatf("single %0d", step), paths, 300.0, tau, 1.5, 1'b1, step % 2,
+               step % 3 == 0);
+    end
+    for (int step = 0; step < 8; step++) begin
+      path_t paths[$];
+      real   tau;
+      tau = 256.0 + step / 8.0;
+      paths.push_back('{tau: tau, amp: 400000.0, phase: 1.3 * step});
+      run_case($sformatf("single noisy %0d", step), paths, 2000.0, tau, 3.0, 1'b1);
+    end
+  endtask
+
+  // First path 6 dB below and 10 samples ahead, noise-only bins between
+  task automatic test_multipath();
+    for (int step = 0; step < 12; step++) begin
+      path_t paths[$];
+      real   tau;
+      tau = 246.0 + step / 12.0;
+      paths.push_back('{tau: tau, amp: 200000.0, phase: 0.4 * step});
+      paths.push_back('{tau: tau + 10.0, amp: 400000.0, phase: 2.0 + 0.9 * step});
+      paths.push_back('{tau: tau + 17.0, amp: 150000.0, phase: 1.0});
+      run_case($sformatf("multipath %0d", step), paths, 4000.0, tau, 8.0, 1'b1);
+    end
+  endtask
+
+  // Window and factor take effect from the next search, with no commit
+  task automatic test_retune();
+    path_t paths[$];
+    real   tau;
+    tau = 246.3;
+    paths.push_back('{tau: tau, amp: 200000.0, phase: 0.3});
+    paths.push_back('{tau: tau + 10.0, amp: 400000.0, phase: 2.1});
+
+    live.fp_factor = 8'h60;
+    live.fp_window = 7'd5;
+    run_case("window 5 skips the first path", paths, 4000.0, tau + 10.0, 8.0, 1'b1);
+    live.fp_window = 7'd20;
+    run_case("window 20 finds it", paths, 4000.0, tau, 8.0, 1'b1);
+    live.fp_window = 7'd127;
+    live.fp_factor = 8'hff;
+    run_case("factor 15.9 skips it", paths, 25000.0, tau + 10.0, 8.0, 1'b1);
+    live.fp_factor = 8'h40;
+    run_case("factor 4 finds it", paths, 25000.0, tau, 8.0, 1'b1);
+    live.fp_factor = 8'h60;
+    live.fp_window = 7'd32;
+  endtask
+
+  task automatic test_invalid();
+    path_t  paths[$];
+    frame_t f;
+    paths.push_back('{tau: 256.2, amp: 400000.0, phase: 0.0});
+
+    // Peak under the threshold: no first path
+    live.fp_factor = 8'hff;
+    run_case("peak under threshold", paths, 200000.0, 256.2, 2.0, 1'b0);
+    live.fp_factor = 8'h60;
+
+    // Empty main bank
+    make_bins(paths, 0.0);
+    f.anchor    = 1000000;
+    f.pairs     = 2;
+    f.step_acc  = 0;
+    f.drift     = 0;
+    f.ant_delay = 0;
+    f.sfd_idx   = f.anchor + 2048 * 20 + 1026;
+    drive(f, find_peak(), 1'b1, 1'b0, 1'b0);
+    check_eq("empty invalid", got.invalid, 1);
+
+    // Nothing accumulated: no window follows the summary
+    f.pairs = 0;
+    drive(f, 0, 1'b1, 1'b0, 1'b0);
+    check_eq("no pairs invalid", got.invalid, 1);
+  endtask
+
+  // Formula arithmetic with drift, mean step and wrap of device time
+  task automatic test_formula();
+    for (int trial = 0; trial < 40; trial++) begin
+      path_t  paths    [$];
+      frame_t f;
+      int     peak_bin;
+      paths.push_back('{tau: 200.0 + $urandom_range(100) + $urandom_range(63) / 64.0,
+                      amp: 300000.0, phase: 0.0});
+      make_bins(paths, 1000.0);
+      peak_bin = find_peak();
+      f.anchor = (trial % 4 == 0) ? (64'd1 << 34) - 2048 * 10 - $urandom_range(3000) :
+          $urandom_range(32'h7fff_ffff);
+      f.pairs = 2 * (1 + $urandom_range(31));
+      f.step_acc = $urandom_range(600) - 300;
+      f.drift = $urandom_range(32'h3f_ffff) - 32'h1f_ffff;
+      f.ant_delay = $urandom_range(65535);
+      f.sfd_idx = (f.anchor + 2048 * (f.pairs + 8 + $urandom_range(60)) + 1026 +
+                   $urandom_range(20) - 10) & ((64'd1 << 34) - 1);
+      drive(f, peak_bin, 1'b0, trial % 2, trial % 3 == 1);
+      check_eq($sformatf("formula trial %0d valid", trial), got.invalid, 0);
+      check_eq($sformatf("formula trial %0d", trial), got.ts, formula(f, peak_bin, got.fp_offset));
+    end
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    string test;
+    int    seed;
+    if (!$value$plusargs("test=%s", test)) test = "single";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    cfg            = '0;
+    live           = '0;
+    rx_cmd         = '0;
+    tl             = '0;
+    est            = '0;
+    win            = '0;
+    live.fp_factor = 8'h60;
+    live.fp_window = 7'd32;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    case (test)
+      "single":    test_single();
+      "multipath": test_multipath();
+      "retune":    test_retune();
+      "invalid":   test_invalid();
+      "formula":   test_formula();
+      default:     fail({"unknown test ", test});
+    endcase
+
+    if (errors == 0 && checks > 0) begin
+      $display("%0d checks", checks);
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors in %0d checks", errors, checks);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  initial begin
+    wait (cycle > WATCHDOG);
+    $error("watchdog: %0d cycles", WATCHDOG);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,143 @@
+// =============================================================================
+// mub_cir.sv : coherent channel estimate accumulator
+// =============================================================================
+
+module mub_cir
+  import mub_pkg::*;
+  import mub_cir_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  mub_cfg_s     i_cfg,
+    input  mub_rx_cmd_s  i_rx_cmd,
+    input  mub_corr_s    i_corr,
+    input  mub_tl_s      i_tl,
+    output mub_est_s     o_est,
+    output mub_win_s     o_win,
+    output mub_fingers_s o_fingers
+);
+
+  mub_corr_s                               head;
+  mub_cir_slot_s                           cur;
+  mub_cir_slot_s                           next;
+  logic                                    abort;
+  mub_cir_item_s [ BANKS-1:0]              item;
+
+  logic                                    scan_start;
+  logic                                    scan_group;
+  logic          [       6:0]              scan_pairs;
+  logic                                    scan_short;
+  logic                                    scan_empty;
+  logic          [SIDX_W-1:0]              scan_anchor;
+  logic signed   [       7:0]              scan_step_sum;
+  logic signed   [      11:0]              scan_step_acc;
+  logic                                    scan_done;
+
+  logic          [ BANKS-1:0]              rd_en;
+  logic          [ BANKS-1:0][BANK_AW-1:0] rd_addr;
+  logic                                    rd_group;
+  cplx24_t       [ BANKS-1:0]              rd_data;
+
+  // ===========================================================================
+  // Sign-latency delay
+  // ===========================================================================
+  mub_cir_delay u_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_corr (i_corr),
+      .o_corr (head)
+  );
+
+  // ===========================================================================
+  // Schedule and placement
+  // ===========================================================================
+  mub_cir_ctrl u_ctrl (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (i_cfg),
+      .i_rx_cmd    (i_rx_cmd),
+      .i_tl        (i_tl),
+      .i_head_valid(head.valid),
+      .i_head_idx  (head.idx),
+      .i_scan_done (scan_done),
+      .o_cur       (cur),
+      .o_next      (next),
+      .o_abort     (abort),
+      .o_scan_start(scan_start),
+      .o_scan_group(scan_group),
+      .o_pairs     (scan_pairs),
+      .o_short     (scan_short),
+      .o_empty     (scan_empty),
+      .o_anchor    (scan_anchor),
+      .o_step_sum  (scan_step_sum),
+      .o_step_acc  (scan_step_acc)
+  );
+
+  mub_cir_map u_map (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_abort(abort),
+      .i_head (head),
+      .i_cur  (cur),
+      .i_next (next),
+      .o_item (item)
+  );
+
+  // ===========================================================================
+  // Banks by bin modulo 4
+  // ===========================================================================
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    mub_cir_bank u_bank (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_abort   (abort),
+        .i_item    (item[bank]),
+        .i_rd_en   (rd_en[bank]),
+        .i_rd_addr (rd_addr[bank]),
+        .i_rd_group(rd_group),
+        .o_rd_data (rd_data[bank])
+    );
+  end
+
+  // ===========================================================================
+  // Readout
+  // ===========================================================================
+  mub_cir_scan u_scan (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_abort   (abort),
+      .i_start   (scan_start),
+      .i_group   (scan_group),
+      .i_pairs   (scan_pairs),
+      .i_short   (scan_short),
+      .i_empty   (scan_empty),
+      .i_anchor  (scan_anchor),
+      .i_step_sum(scan_step_sum),
+      .i_step_acc(scan_step_acc),
+      .o_rd_en   (rd_en),
+      .o_rd_addr (rd_addr),
+      .o_rd_group(rd_group),
+      .i_rd_data (rd_data),
+      .o_est     (o_est),
+      .o_win     (o_win),
+      .o_fingers (o_fingers),
+      .o_done    (scan_done)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  est_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_est.valid
+  ) && !$isunknown(
+      o_win.valid
+  ) && !$isunknown(
+      o_fingers.valid
+  ));
+
+  win_after_est_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_est.valid && (o_est.pairs != '0) |-> ##[1:8] o_win.first);
+
+endmodule
