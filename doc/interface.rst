@@ -1,6 +1,6 @@
-=====================================
+======================================
 Mirabilite-UWB interface specification
-=====================================
+======================================
 
 1 Ports
 =======
@@ -473,9 +473,12 @@ frame refused by the transmit path reports that value too. The antenna
 time adds ANT_DELAY0 or ANT_DELAY1 of the frame's port modulo 2^40. The
 generation, port and delay are those of the active bank when the command
 was accepted. OCTETS is the octet count that tx_stat gives with the
-result of the start or drop. It is zero for NO_PACKET, 1,516 for a packet
-that was cut on write (BAD_LEN) and zero when the frame was aborted before
-its result. An abort in the clock of tx_stat.done leaves a SENT record.
+result of the start or drop. It is zero for NO_PACKET and 1,516 for a
+packet that was cut on write (BAD_LEN). An ABORTED record carries the
+count of the start's result when the abort came after that result, the
+count of the drop's result when a waiting delayed start was aborted, and
+zero when the abort came in the clock of tx_cmd.start. An abort in the
+clock of tx_stat.done leaves a SENT record.
 
 5.8 Interrupts and errors
 -------------------------

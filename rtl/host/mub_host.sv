@@ -209,10 +209,12 @@ module mub_host
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // Each attempt starts out of reset, as the reset may be released by the
+  // edge that starts it
   // verilog_format: off
   a_time_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !cmd.time_load |=> sidx_r == $past(sidx_r) + SIDX_STEP);
+    i_rst_n && !cmd.time_load |=> sidx_r == $past(sidx_r) + SIDX_STEP);
   // verilog_format: on
   a_no_commit_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

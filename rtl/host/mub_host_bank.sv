@@ -87,10 +87,14 @@ module mub_host_bank
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // verilog_format: off
   a_gen_only_on_apply :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !apply |=> $stable(active_r.gen));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !apply |=> $stable(active_r.gen));
   a_bank_only_on_apply :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !apply |=> $stable(active_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !apply |=> $stable(active_r));
+  // verilog_format: on
   a_no_apply_in_frame :
   assert property (@(posedge i_clk) apply |-> !i_frame_busy && !i_acquired && !i_tx_accept);
 

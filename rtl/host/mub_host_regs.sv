@@ -139,44 +139,30 @@ module mub_host_regs
   logic [31:0] commit_time_hi_r;
   logic [31:0] irq_enable_r;
 
-  localparam logic [31:0] FRAME_CFG_MASK = field_mask(
-      FRAME_CFG_RATE_LSB, FRAME_CFG_RATE_W
-  ) | field_mask(
-      FRAME_CFG_MHR_LEN_LSB, FRAME_CFG_MHR_LEN_W
-  ) | field_mask(
-      FRAME_CFG_N_REP_LSB, FRAME_CFG_N_REP_W
-  ) | field_mask(
-      FRAME_CFG_N_CIR_LSB, FRAME_CFG_N_CIR_W
-  );
-  localparam logic [31:0] RF_CFG_MASK = field_mask(
-      RF_CFG_ANT_SEL_BIT, 1
-  ) | field_mask(
-      RF_CFG_CARRIER_RATIO2_LSB, RF_CFG_CARRIER_RATIO2_W
-  ) | field_mask(
-      RF_CFG_RX_CONTINUOUS_BIT, 1
-  ) | field_mask(
-      RF_CFG_RX_REARM_BIT, 1
-  ) | field_mask(
-      RF_CFG_TURNAROUND_EN_BIT, 1
-  );
-  localparam logic [31:0] TURN_MASK = field_mask(TURNAROUND_DELAY_LSB, TURNAROUND_DELAY_W);
-  localparam logic [31:0] DET_MASK = field_mask(DET_THRESHOLD_LSB, DET_THRESHOLD_W);
-  localparam logic [31:0] FP_CTRL_MASK = field_mask(
-      FP_FACTOR_LSB, FP_FACTOR_W
-  ) | field_mask(
-      FP_WINDOW_LSB, FP_WINDOW_W
-  );
-  localparam logic [31:0] AGC_CTRL_MASK = field_mask(
-      AGC_ENABLE_BIT, 1
-  ) | field_mask(
-      AGC_TARGET_LSB, AGC_TARGET_W
-  ) | field_mask(
-      AGC_BLANK_LSB, AGC_BLANK_W
-  ) | field_mask(
-      AGC_GAIN_MANUAL_LSB, AGC_GAIN_MANUAL_W
-  );
-  localparam logic [31:0] HI_MASK = field_mask(TIME_HI_LSB, TIME_HI_W);
-  localparam logic [31:0] IRQ_MASK = field_mask(0, IRQ_BITS);
+  // Writable bits
+  localparam bit [31:0] RATE_MASK = field_mask(FRAME_CFG_RATE_LSB, FRAME_CFG_RATE_W);
+  localparam bit [31:0] MHR_LEN_MASK = field_mask(FRAME_CFG_MHR_LEN_LSB, FRAME_CFG_MHR_LEN_W);
+  localparam bit [31:0] N_REP_MASK = field_mask(FRAME_CFG_N_REP_LSB, FRAME_CFG_N_REP_W);
+  localparam bit [31:0] N_CIR_MASK = field_mask(FRAME_CFG_N_CIR_LSB, FRAME_CFG_N_CIR_W);
+  localparam bit [31:0] RATIO_MASK = field_mask(RF_CFG_CARRIER_RATIO2_LSB, RF_CFG_CARRIER_RATIO2_W);
+  localparam bit [31:0] RF_FLAGS_MASK = (32'd1 << RF_CFG_ANT_SEL_BIT)
+    | (32'd1 << RF_CFG_RX_CONTINUOUS_BIT) | (32'd1 << RF_CFG_RX_REARM_BIT)
+    | (32'd1 << RF_CFG_TURNAROUND_EN_BIT);
+  localparam bit [31:0] FACTOR_MASK = field_mask(FP_FACTOR_LSB, FP_FACTOR_W);
+  localparam bit [31:0] WINDOW_MASK = field_mask(FP_WINDOW_LSB, FP_WINDOW_W);
+  localparam bit [31:0] ENABLE_MASK = 32'd1 << AGC_ENABLE_BIT;
+  localparam bit [31:0] TARGET_MASK = field_mask(AGC_TARGET_LSB, AGC_TARGET_W);
+  localparam bit [31:0] BLANK_MASK = field_mask(AGC_BLANK_LSB, AGC_BLANK_W);
+  localparam bit [31:0] GAIN_MASK = field_mask(AGC_GAIN_MANUAL_LSB, AGC_GAIN_MANUAL_W);
+
+  localparam bit [31:0] FRAME_CFG_MASK = RATE_MASK | MHR_LEN_MASK | N_REP_MASK | N_CIR_MASK;
+  localparam bit [31:0] RF_CFG_MASK = RF_FLAGS_MASK | RATIO_MASK;
+  localparam bit [31:0] TURN_MASK = field_mask(TURNAROUND_DELAY_LSB, TURNAROUND_DELAY_W);
+  localparam bit [31:0] DET_MASK = field_mask(DET_THRESHOLD_LSB, DET_THRESHOLD_W);
+  localparam bit [31:0] FP_CTRL_MASK = FACTOR_MASK | WINDOW_MASK;
+  localparam bit [31:0] AGC_CTRL_MASK = ENABLE_MASK | TARGET_MASK | BLANK_MASK | GAIN_MASK;
+  localparam bit [31:0] HI_MASK = field_mask(TIME_HI_LSB, TIME_HI_W);
+  localparam bit [31:0] IRQ_MASK = field_mask(0, IRQ_BITS);
 
   localparam logic [31:0] FRAME_CFG_RST =
     (32'(RST_RATE) << FRAME_CFG_RATE_LSB) | (32'(RST_MHR_LEN) << FRAME_CFG_MHR_LEN_LSB) |

@@ -403,7 +403,7 @@ module mub_host_seq
     (o_tx_cmd.start || (state_r == SEQ_TX_WAIT)) |-> !o_rx_cmd.arm);
   a_start_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_tx_cmd.start || o_tx_cmd.drop) |=> i_tx_stat.result_valid);
+    i_rst_n && (o_tx_cmd.start || o_tx_cmd.drop) |=> i_tx_stat.result_valid);
   // verilog_format: off
   a_single_tx_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -229,7 +229,7 @@ module tb_host;
       mirror_load_hi = strobed(mirror_load_hi, pwdata, pstrb) & 32'hFF;
   end
 
-  // Device time of clock k, for k at or after the current clock with no load between
+  // Device time of clock k, while no load lies between clock k and this clock
   function automatic longint time_of(input int k);
     return ((exp_time + 192 * longint'(k - cyc)) % TIME_MOD + TIME_MOD) % TIME_MOD;
   endfunction
@@ -548,7 +548,10 @@ module tb_host;
     @(negedge clk);
     rst_n = 1'b0;
     wait_clocks(4);
-    rst_n = 1'b1;
+
+    // Released by the rising edge itself, as a clocked reset driver does
+    @(posedge clk);
+    rst_n <= 1'b1;
     wait_clocks(2);
     tx_packets = 0;
     tx_bad_len = 1'b0;
@@ -1592,13 +1595,14 @@ module tb_host;
   bit       rnd_rx_frame = 1'b0;
   bit       rnd_forbid = 1'b0;
   mub_cfg_s rnd_cfg;
-  int       rnd_results                                                [$];
-  longint   rnd_times                                                  [$];
+  int       rnd_results           [$];
+  longint   rnd_times             [$];
   int       rnd_applied = 0;
+  localparam int TXS_RECORDS = 8;
 
-  wire      bus_cmd = apb_write_done && paddr[11:2] == A_CMD[11:2];
-  wire      bus_abort = bus_cmd && pwdata[4] && pstrb[0];
-  wire      bus_tx = bus_cmd && |pwdata[1:0] && pstrb[0] && !pwdata[4];
+  wire bus_cmd = apb_write_done && paddr[11:2] == A_CMD[11:2];
+  wire bus_abort = bus_cmd && pwdata[4] && pstrb[0];
+  wire bus_tx = bus_cmd && |pwdata[1:0] && pstrb[0] && !pwdata[4];
 
   task automatic rnd_end_tx(input int result);
     rnd_results.push_back(result);
@@ -1685,6 +1689,10 @@ module tb_host;
     rnd_on  = 1'b1;
     for (int i = 0; i < 2000; i++) begin
       action = $urandom_range(0, 99);
+
+      // Keep the status FIFO below its depth, so no record is lost
+      if (rnd_results.size() >= TXS_RECORDS - 2) rnd_pop_all();
+
       if (action < 14 && !rnd_tx_busy) begin
         tx_packets = $urandom_range(0, 2);
         tx_bad_len = ($urandom_range(0, 9) == 0);
