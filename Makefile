@@ -1,0 +1,87 @@
+# ==============================================================================
+# Makefile : lint, test, elaboration and implementation targets
+# ==============================================================================
+
+include tools/tools.mk
+
+PYTHON      ?= python3
+BUILD       ?= build
+JOBS        ?= $(shell nproc)
+
+# ------------------------------------------------------------------------------
+# Builds: top module and file list, each linted and elaborated whole
+# ------------------------------------------------------------------------------
+BUILDS      ?= mub_top:rtl/mub_top.f
+COMMON_F    := rtl/common/common.f
+MACROS_F    := rtl/macros/macros.f
+WAIVERS     := rtl/lint_waivers.vlt
+
+export SIM SIM_FLAGS SIM_TOP_OPT SIM_SEED_OPT SIM_RANDINIT
+
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-sim elab sim \
+        mutants mutants-draw clean
+
+all: lint test elab
+
+ci: lint elab test mutants
+
+$(BUILD):
+	mkdir -p $@
+
+# ------------------------------------------------------------------------------
+# Lint
+# ------------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator: | $(BUILD)
+	@set -e; for b in $(BUILDS); do \
+	  top=$${b%%:*}; flist=$${b#*:}; \
+	  echo "lint (verilator) $$top"; \
+	  verilator --lint-only -Wall $(WAIVERS) -F $(COMMON_F) -F $(MACROS_F) -F $$flist \
+	    --top-module $$top > $(BUILD)/lint-$$top.log 2>&1 || { cat $(BUILD)/lint-$$top.log; exit 1; }; \
+	  if grep -q '^%' $(BUILD)/lint-$$top.log; then cat $(BUILD)/lint-$$top.log; exit 1; fi; \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  top=$${b%%:*}; flist=$${b#*:}; \
+	  echo "lint (slang) $$top"; \
+	  slang -q -F $(COMMON_F) -F $(MACROS_F) -F $$flist --top $$top; \
+	done
+
+# ------------------------------------------------------------------------------
+# Tests
+# ------------------------------------------------------------------------------
+test: test-model test-sim
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model dv/unit
+
+test-sim:
+	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS) --build $(BUILD)/tests $(TESTS)
+
+# One simulation by hand: make sim FLIST=... TB=... SEED=1 ARGS=+...
+sim: | $(BUILD)
+	mkdir -p $(BUILD)/sim && cd $(BUILD)/sim && \
+	  $(SIM) $(SIM_FLAGS) -F $(CURDIR)/$(FLIST) $(SIM_TOP_OPT) $(TB) \
+	  $(SIM_SEED_OPT) $(or $(SEED),1) $(ARGS)
+
+# ------------------------------------------------------------------------------
+# Elaboration check
+# ------------------------------------------------------------------------------
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  top=$${b%%:*}; flist=$${b#*:}; \
+	  echo "elab $$top"; \
+	  $(ELAB) --top $$top $(ELAB_FLAGS) $(addprefix --ours ,$(shell sed 's|^|rtl/macros/|' $(MACROS_F))) \
+	    -F $(COMMON_F) -F $$flist; \
+	done
+
+# ------------------------------------------------------------------------------
+# Mutants
+# ------------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD)/mutants -j $(JOBS) $(if $(IDS),--ids $(IDS))
+
+clean:
+	rm -rf $(BUILD)
