@@ -198,6 +198,8 @@ def cmd_run(args):
         return 1
     active = set(ACTIVE.read_text().split()) if ACTIVE.exists() else set()
     selected = [r for r in rows if r["unit"] in active]
+    if args.ids:
+        selected = [r for r in selected if r["id"] in args.ids]
     if not selected:
         print("no unit is active for mutants")
         return 1
@@ -229,6 +231,7 @@ def main():
     run = sub.add_parser("run")
     run.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    run.add_argument("--ids", nargs="*", default=None, help="run only these rows")
     args = parser.parse_args()
     return cmd_draw(args) if args.command == "draw" else cmd_run(args)
 
