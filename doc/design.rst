@@ -83,7 +83,9 @@ every receive activity: acquisition state is cleared, an open RX packet
 is closed with the abort flag, and rake and rx stop their frame. The
 correlator output is ignored until the correlator has refilled.
 rx_cmd.restart (one clock) restarts the search after a commit applied
-while the receiver only listened.
+while the receiver only listened. An acquisition in the clock of
+rx_cmd.restart wins: the restart is ignored, and the frame uses the
+settings latched in that clock, which are already the new bank's.
 
 acq_evt.acquired pulses when a preamble is acquired and the frame starts,
 in the same clock as tl.frame_start. sfd_found pulses with tl.sfd.

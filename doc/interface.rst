@@ -51,7 +51,10 @@ The amplifier settles within 40 ns of a change. Converter samples are
 6-bit two's complement. Lane k of a clock carries
 sample 3 t + k of the stream, so lane 0 is the earliest. A DAC or ADC
 sample on lane k in a clock whose device time is T has the time
-T + 64 k at its port.
+T + 64 k at its port. The time of a DAC sample is the start of the sample
+period for which the DAC holds it. An RX timestamp gives the arrival of
+that instant of the first path's SFD reference sample, so the RX
+timestamp of a frame less its TX time is the path delay.
 
 2 Reset
 =======
@@ -151,7 +154,19 @@ PSLVERR is set with PREADY in the following cases, and the access then
 changes nothing:
 
 * a read or write of an address that holds no register;
-* a write to a read-only register.
+* a write to a read-only register;
+* a write to FRAME_CFG or RF_CFG that would leave a frame setting outside
+  the range given for it in 5.2.
+
+The range check is made on the register word as the write would leave it,
+after the bytes whose strobes are low have been merged from the old value.
+N_REP and N_CIR share FRAME_CFG, so the rule that N_REP is at least
+N_CIR + 8 is checked on the merged word of one write. A change that moves
+both fields (for example N_CIR from 8 to 20 with N_REP from 16 to 28) is
+made in one write with both byte strobes set, or in an order in which every
+intermediate word is in range. A refused write sets no ERROR or IRQ_STATUS
+bit. Because the reset values are in range, the shadow, pending and active
+banks never hold a setting outside these ranges.
 
 Reads of the write-only registers (CMD, TXS_POP) return zero with no
 error. PSTRB selects the bytes that a write changes. For a command, W1C or
@@ -229,12 +244,12 @@ STATUS                15:8     GEN               0          generation of the ac
 STATUS                19:16    TXS_COUNT         0          records in the TX status FIFO
 STATUS                20       RF_TX_EN          0          o_rf_tx_en
 STATUS                21       RF_RX_EN          0          o_rf_rx_en
-FRAME_CFG             2:0      RATE              3          rate code of transmitted frames
+FRAME_CFG             2:0      RATE              3          rate code of transmitted frames, 0 to 5
 FRAME_CFG             8:4      MHR_LEN           0          MAC header octets, 0 to 16
-FRAME_CFG             23:16    N_REP             10         preamble pairs N_rep (16)
-FRAME_CFG             30:24    N_CIR             8          estimate pairs N_cir
+FRAME_CFG             23:16    N_REP             10         preamble pairs N_rep, 16 to 128 (16)
+FRAME_CFG             30:24    N_CIR             8          estimate pairs N_cir, even, 2 to 64
 RF_CFG                0        ANT_SEL           0          antenna port
-RF_CFG                12:8     CARRIER_RATIO2    0D         carrier ratio times 2 (6.5)
+RF_CFG                12:8     CARRIER_RATIO2    0D         carrier ratio times 2, 6 to 16 (6.5)
 RF_CFG                16       RX_CONTINUOUS     0          keep listening after a frame
 RF_CFG                17       RX_REARM          0          listen again after an abort
 RF_CFG                18       TURNAROUND_EN     0          listen after every sent frame
@@ -329,9 +344,9 @@ fall in the same clock, the commit is due while the frame is still in
 progress, so it is applied with the abort in the clock after the abort's
 access clock, exactly like a boundary commit.
 
-The host does not check the bank values. Settings outside the limits of
-the air interface specification, section 10, give frames that the receiver
-cannot decode.
+The ranges of the frame settings (5.1, 5.2) are the receiver limits of the
+air interface specification, section 10, with rate codes 0 to 5 and MAC
+headers of 0 to 16 octets. Settings inside them can always be committed.
 
 5.5 Sequencer
 -------------
