@@ -1,0 +1,112 @@
+// =============================================================================
+// mub_tb_regs_pkg.sv : register map as seen by the testbench
+// =============================================================================
+
+package mub_tb_regs_pkg;
+
+  // ===========================================================================
+  // Addresses
+  // ===========================================================================
+  localparam logic [11:0] REG_ID                 = 12'h000;
+  localparam logic [11:0] REG_CMD                = 12'h004;
+  localparam logic [11:0] REG_STATUS             = 12'h008;
+  localparam logic [11:0] REG_IRQ_STATUS         = 12'h00C;
+  localparam logic [11:0] REG_IRQ_ENABLE         = 12'h010;
+  localparam logic [11:0] REG_ERROR              = 12'h014;
+  localparam logic [11:0] REG_TIME_LO            = 12'h018;
+  localparam logic [11:0] REG_TIME_HI            = 12'h01C;
+  localparam logic [11:0] REG_TIME_LOAD_LO       = 12'h020;
+  localparam logic [11:0] REG_TIME_LOAD_HI       = 12'h024;
+  localparam logic [11:0] REG_TX_TIME_LO         = 12'h028;
+  localparam logic [11:0] REG_TX_TIME_HI         = 12'h02C;
+  localparam logic [11:0] REG_COMMIT_TIME_LO     = 12'h030;
+  localparam logic [11:0] REG_COMMIT_TIME_HI     = 12'h034;
+  localparam logic [11:0] REG_RX_COUNTS          = 12'h038;
+  localparam logic [11:0] REG_RX_TS_LO           = 12'h03C;
+  localparam logic [11:0] REG_RX_TS_HI           = 12'h040;
+  localparam logic [11:0] REG_TXS_INFO           = 12'h050;
+  localparam logic [11:0] REG_TXS_TIME_LO        = 12'h054;
+  localparam logic [11:0] REG_TXS_TIME_HI        = 12'h058;
+  localparam logic [11:0] REG_TXS_ANT_TIME_LO    = 12'h05C;
+  localparam logic [11:0] REG_TXS_ANT_TIME_HI    = 12'h060;
+  localparam logic [11:0] REG_TXS_POP            = 12'h064;
+  localparam logic [11:0] REG_FRAME_CFG          = 12'h080;
+  localparam logic [11:0] REG_RF_CFG             = 12'h084;
+  localparam logic [11:0] REG_ANT_DELAY          = 12'h088;
+  localparam logic [11:0] REG_LISTEN_TIMEOUT     = 12'h08C;
+  localparam logic [11:0] REG_TURNAROUND         = 12'h090;
+  localparam logic [11:0] REG_ACT_FRAME_CFG      = 12'h0A0;
+  localparam logic [11:0] REG_ACT_RF_CFG         = 12'h0A4;
+  localparam logic [11:0] REG_ACT_ANT_DELAY      = 12'h0A8;
+  localparam logic [11:0] REG_ACT_LISTEN_TIMEOUT = 12'h0AC;
+  localparam logic [11:0] REG_ACT_TURNAROUND     = 12'h0B0;
+  localparam logic [11:0] REG_DET_THRESHOLD      = 12'h0C0;
+  localparam logic [11:0] REG_FP_CTRL            = 12'h0C4;
+  localparam logic [11:0] REG_AGC_CTRL           = 12'h0C8;
+
+  localparam logic [31:0] ID_VALUE               = 32'h4D55_4201;
+
+  // ===========================================================================
+  // Fields
+  // ===========================================================================
+  // CMD
+  localparam int CMD_TX_START     = 0;
+  localparam int CMD_TX_START_AT  = 1;
+  localparam int CMD_RX_START     = 2;
+  localparam int CMD_RX_STOP      = 3;
+  localparam int CMD_ABORT        = 4;
+  localparam int CMD_COMMIT       = 8;
+  localparam int CMD_COMMIT_AT    = 9;
+  localparam int CMD_TIME_LOAD    = 16;
+
+  // STATUS
+  localparam int STATUS_STATE_LSB = 0;
+  localparam int STATUS_PKT_READY = 3;
+  localparam int STATUS_PENDING   = 4;
+  localparam int STATUS_TIMED     = 5;
+  localparam int STATUS_GEN_LSB   = 8;
+  localparam int STATUS_TXS_LSB   = 16;
+
+  // sequencer states
+  localparam int STATE_IDLE       = 0;
+  localparam int STATE_TX_WAIT    = 1;
+  localparam int STATE_TX_SEND    = 2;
+  localparam int STATE_TURNAROUND = 3;
+  localparam int STATE_LISTEN     = 4;
+  localparam int STATE_RX_FRAME   = 5;
+  localparam int STATE_REARM      = 6;
+
+  // FRAME_CFG
+  localparam int FRAME_RATE_LSB   = 0;
+  localparam int FRAME_MHR_LSB    = 4;
+  localparam int FRAME_NREP_LSB   = 16;
+  localparam int FRAME_NCIR_LSB   = 24;
+
+  // RF_CFG
+  localparam int RF_ANT_SEL       = 0;
+  localparam int RF_CARRIER_LSB   = 8;
+  localparam int RF_CONTINUOUS    = 16;
+  localparam int RF_REARM         = 17;
+  localparam int RF_TURNAROUND_EN = 18;
+
+  // TXS_INFO
+  localparam int TXS_VALID        = 0;
+  localparam int TXS_RESULT_LSB   = 1;
+  localparam int TXS_ANT          = 4;
+  localparam int TXS_GEN_LSB      = 8;
+  localparam int TXS_OCTETS_LSB   = 16;
+  localparam int TXS_COUNT_LSB    = 28;
+
+  // TX results
+  localparam int TXR_SENT         = 0;
+  localparam int TXR_LATE         = 1;
+  localparam int TXR_NO_PACKET    = 2;
+  localparam int TXR_BAD_LEN      = 3;
+  localparam int TXR_ABORTED      = 4;
+
+  // reset values of the shadow and active banks
+  localparam logic [31:0] FRAME_CFG_RESET = 32'h0810_0003;
+  localparam logic [31:0] RF_CFG_RESET    = 32'h0000_0D00;
+  localparam int          GENERATION_RESET = 0;
+
+endpackage
