@@ -188,10 +188,10 @@ module mub_tx_fifo
       .WIDTH(LEN_W)
   ) u_len_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (len_ram_wr),
+      .i_wr_en  (len_ram_wr && i_rst_n),
       .i_wr_addr(len_wr_r),
       .i_wr_data(LEN_W'(len_new)),
-      .i_rd_en  (len_fetch),
+      .i_rd_en  (len_fetch && i_rst_n),
       .i_rd_addr(len_fetch_r),
       .o_rd_data(len_rd_data)
   );
@@ -266,10 +266,10 @@ module mub_tx_fifo
       .WIDTH(32)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (wr_en),
+      .i_wr_en  (wr_en && i_rst_n),
       .i_wr_addr(wr_ptr_r[ADDR_W-1:0]),
       .i_wr_data(i_tdata),
-      .i_rd_en  (rd_en),
+      .i_rd_en  (rd_en && i_rst_n),
       .i_rd_addr(rd_ptr_r[ADDR_W-1:0]),
       .o_rd_data(rd_word)
   );

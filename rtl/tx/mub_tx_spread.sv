@@ -110,6 +110,8 @@ module mub_tx_spread
       lane_r      <= i_lane;
       pre_chips_r <= CHIP_W'({{1'b0, i_nrep} + SFD_PAIRS_U, 10'd0});
       pre_last_r  <= smp_t'({i_nrep, 11'd0}) + smp_t'(SFD_PAIRS * PAIR_SAMPLES - 1);
+      // The end stays open until the last block is built, which happens at
+      // least one block ahead of the spreader
       last_smp_r  <= {2'b00, {(SMP_W - 2) {1'b1}}};
     end else if (i_blocks_valid) begin
       last_smp_r <= pre_last_r + smp_t'({i_blocks, 12'd0});

@@ -619,7 +619,7 @@ module tb_mub_tx;
     expect_result(at, TXR_OK, 136, "frame ahead of the checked one");
 
     // Stop it somewhere in the header or payload, while blocks are built
-    cut = $urandom_range(16_500, 19_000);
+    cut = $urandom_range(16_500, frame_samples(other_rate, 16, 120, 16) / LANES - 200);
     case (arg_before)
       "abort": begin
         repeat (cut) @(negedge clk);
