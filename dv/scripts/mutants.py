@@ -162,7 +162,11 @@ def run_row(row, build):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or row["old"] not in lines[number - 1]:
-        return row["id"], "GONE", "line no longer holds the old text"
+        # Edits above the line move it: take the nearest line with the same text
+        places = [i + 1 for i, text in enumerate(lines) if row["old"] in text]
+        if not places:
+            return row["id"], "GONE", "the old text is no longer in the file"
+        number = min(places, key=lambda place: abs(place - number))
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     env = dict(os.environ)
