@@ -335,7 +335,10 @@ for the end of the new frame.
 
 If the receiver is listening in the clock of an application and keeps
 listening, rx_cmd.restart pulses in the next clock, so the search restarts
-under the new bank.
+under the new bank. If acq_evt.acquired is high in that same next clock,
+the acquisition wins. The receive frame starts with the new bank and its
+generation, and the restart has no effect because the receiver is no
+longer searching.
 
 An abort ends the frame in progress, so a boundary commit is applied in the
 clock after the abort's access clock. A timed commit that is not yet due
@@ -374,12 +377,11 @@ command in each state is given in the following table. "Ignored" sets
 ERROR.CMD_IGNORED and changes nothing.
 
 =============  ==================  ===============  ==============  ============================
-Command        IDLE, REARM         TX_WAIT,         TURNAROUND      LISTEN, RX_FRAME
+Command        IDLE                TX_WAIT,         TURNAROUND      LISTEN, RX_FRAME
                                    TX_SEND
 =============  ==================  ===============  ==============  ============================
 TX_START(_AT)  accepted            ignored          accepted        accepted, receiver aborted
-RX_START       accepted (IDLE),    ignored          accepted        ignored
-               ignored (REARM)
+RX_START       accepted            ignored          accepted        ignored
 RX_STOP        goes to IDLE        ignored          goes to IDLE    LISTEN goes to IDLE,
                                                                     RX_FRAME finishes the frame
 ABORT          accepted            accepted         accepted        accepted
@@ -418,6 +420,10 @@ again in both modes. In continuous mode, acq_evt.acquired in the clock of
 the event that ends a frame starts the next receive frame at once. RX_STOP
 during a receive frame clears the continuous mode, so the sequencer returns
 to IDLE when the frame ends.
+
+REARM lasts only the clock after the access clock of an ABORT. The next
+register access completes two clocks after that access at the earliest,
+so no command is ever seen in REARM, and the table has no column for it.
 
 ABORT in access clock a pulses rx_cmd.abort in clock a + 1. It also pulses
 tx_cmd.abort in clock a + 1 if a started frame has neither reached

@@ -213,6 +213,19 @@
 #define MUB_TURNAROUND_DELAY_SHIFT      0u
 #define MUB_TURNAROUND_DELAY_MASK       0x00FFFFFFu
 
+/* Limits of the frame settings; a write that leaves a field outside them
+ * ends with PSLVERR and changes nothing. N_REP must also be at least
+ * N_CIR + MUB_LIMIT_N_REP_MARGIN, and N_CIR even. */
+#define MUB_LIMIT_RATE_MAX              5u
+#define MUB_LIMIT_MHR_LEN_MAX           16u
+#define MUB_LIMIT_N_REP_MIN             16u
+#define MUB_LIMIT_N_REP_MAX             128u
+#define MUB_LIMIT_N_CIR_MIN             2u
+#define MUB_LIMIT_N_CIR_MAX             64u
+#define MUB_LIMIT_N_REP_MARGIN          8u
+#define MUB_LIMIT_CARRIER_RATIO2_MIN    6u
+#define MUB_LIMIT_CARRIER_RATIO2_MAX    16u
+
 /* -----------------------------------------------------------------------------
  * Live settings
  * ----------------------------------------------------------------------------- */

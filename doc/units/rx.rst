@@ -39,6 +39,10 @@ RX buffer word                       32       512 words, mub_ram_1r1w
 Symbol buffer word                   256      eight symbols, 32 words
 ===================================  =======  ==============================
 
+The read and write enables of both RAMs are gated with i_rst_n, so
+neither RAM is accessed while the unit is held in reset, also in the
+first clock after a random start state.
+
 2 CCDM inverse
 ==============
 

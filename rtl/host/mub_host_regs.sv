@@ -53,6 +53,7 @@ module mub_host_regs
   logic [31:0] wdata_masked;
   logic        addr_valid;
   logic        addr_writable;
+  logic        cfg_refused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_of_reset_r <= 1'b0;
@@ -62,7 +63,7 @@ module mub_host_regs
   // PREADY stays low in reset and in the clock in which reset is released
   assign access = i_psel && i_penable && i_rst_n && out_of_reset_r;
   assign addr = {i_paddr[11:2], 2'b00};
-  assign wr_en = access && i_pwrite && addr_valid && addr_writable;
+  assign wr_en = access && i_pwrite && addr_valid && addr_writable && !cfg_refused;
   assign rd_en = access && !i_pwrite && addr_valid;
   assign strb_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
   assign wdata_masked = i_pwdata & strb_mask;
@@ -174,6 +175,41 @@ module mub_host_regs
     (32'(RST_AGC_ENABLE) << AGC_ENABLE_BIT) | (32'(RST_AGC_TARGET) << AGC_TARGET_LSB) |
     (32'(RST_AGC_BLANK) << AGC_BLANK_LSB) | (32'(RST_GAIN_MANUAL) << AGC_GAIN_MANUAL_LSB);
 
+  // ===========================================================================
+  // Frame setting limits
+  // ===========================================================================
+  logic [31:0] frame_cfg_merged;
+  logic [31:0] rf_cfg_merged;
+  logic        frame_cfg_wr;
+  logic        rf_cfg_wr;
+
+  function automatic logic frame_cfg_in_range(
+      input logic [FRAME_CFG_RATE_W-1:0] rate, input logic [FRAME_CFG_MHR_LEN_W-1:0] mhr_len,
+      input logic [FRAME_CFG_N_REP_W-1:0] n_rep, input logic [FRAME_CFG_N_CIR_W-1:0] n_cir);
+    return (int'(rate) <= LIMIT_RATE_MAX) && (int'(mhr_len) <= LIMIT_MHR_LEN_MAX)
+      && (int'(n_rep) >= LIMIT_N_REP_MIN) && (int'(n_rep) <= LIMIT_N_REP_MAX)
+      && (int'(n_cir) >= LIMIT_N_CIR_MIN) && (int'(n_cir) <= LIMIT_N_CIR_MAX) && !n_cir[0]
+      && (int'(n_rep) >= int'(n_cir) + LIMIT_N_REP_MARGIN);
+  endfunction
+
+  function automatic logic ratio_in_range(input logic [RF_CFG_CARRIER_RATIO2_W-1:0] ratio2);
+    return (int'(ratio2) >= LIMIT_CARRIER_RATIO2_MIN) && (int'(ratio2) <= LIMIT_CARRIER_RATIO2_MAX);
+  endfunction
+
+  // Checked on the word as the byte strobes leave it
+  assign frame_cfg_merged = merge(frame_cfg_r, strb_mask & FRAME_CFG_MASK, i_pwdata);
+  assign rf_cfg_merged = merge(rf_cfg_r, strb_mask & RF_CFG_MASK, i_pwdata);
+  assign frame_cfg_wr = access && i_pwrite && (addr == REG_FRAME_CFG);
+  assign rf_cfg_wr = access && i_pwrite && (addr == REG_RF_CFG);
+  assign cfg_refused = (frame_cfg_wr && !frame_cfg_in_range(
+      frame_cfg_merged[FRAME_CFG_RATE_LSB+:FRAME_CFG_RATE_W],
+      frame_cfg_merged[FRAME_CFG_MHR_LEN_LSB+:FRAME_CFG_MHR_LEN_W],
+      frame_cfg_merged[FRAME_CFG_N_REP_LSB+:FRAME_CFG_N_REP_W],
+      frame_cfg_merged[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W]
+  )) || (rf_cfg_wr && !ratio_in_range(
+      rf_cfg_merged[RF_CFG_CARRIER_RATIO2_LSB+:RF_CFG_CARRIER_RATIO2_W]
+  ));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_cfg_r      <= FRAME_CFG_RST;
@@ -193,8 +229,8 @@ module mub_host_regs
       irq_enable_r     <= 32'd0;
     end else if (wr_en) begin
       case (addr)
-        REG_FRAME_CFG: frame_cfg_r <= merge(frame_cfg_r, strb_mask & FRAME_CFG_MASK, i_pwdata);
-        REG_RF_CFG: rf_cfg_r <= merge(rf_cfg_r, strb_mask & RF_CFG_MASK, i_pwdata);
+        REG_FRAME_CFG: frame_cfg_r <= frame_cfg_merged;
+        REG_RF_CFG: rf_cfg_r <= rf_cfg_merged;
         REG_ANT_DELAY: ant_delay_r <= merge(ant_delay_r, strb_mask, i_pwdata);
         REG_LISTEN_TIMEOUT: listen_timeout_r <= merge(listen_timeout_r, strb_mask, i_pwdata);
         REG_TURNAROUND: turnaround_r <= merge(turnaround_r, strb_mask & TURN_MASK, i_pwdata);
@@ -458,7 +494,7 @@ module mub_host_regs
   // APB response
   // ===========================================================================
   assign o_pready  = access;
-  assign o_pslverr = access && (!addr_valid || (i_pwrite && !addr_writable));
+  assign o_pslverr = access && (!addr_valid || (i_pwrite && !addr_writable) || cfg_refused);
   assign o_prdata  = rd_en ? rdata : 32'd0;
 
   // ===========================================================================
@@ -474,5 +510,11 @@ module mub_host_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel |-> !$isunknown(i_pprot));
   a_no_write_on_error :
   assert property (@(posedge i_clk) o_pslverr |-> !wr_en);
+  a_frame_cfg_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_cfg_in_range(
+      o_shadow.rate, o_shadow.mhr_len, o_shadow.n_rep, o_shadow.n_cir
+  ));
+  a_rf_cfg_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ratio_in_range(o_shadow.carrier_ratio2));
 
 endmodule

@@ -176,6 +176,19 @@ package mub_reg_pkg;
   localparam int AGC_GAIN_MANUAL_LSB = 24;
   localparam int AGC_GAIN_MANUAL_W = 6;
 
+  // ---------------------------------------------------------------------------
+  // Frame setting limits
+  // ---------------------------------------------------------------------------
+  localparam int LIMIT_RATE_MAX = 5;
+  localparam int LIMIT_MHR_LEN_MAX = 16;
+  localparam int LIMIT_N_REP_MIN = 16;
+  localparam int LIMIT_N_REP_MAX = 128;
+  localparam int LIMIT_N_CIR_MIN = 2;
+  localparam int LIMIT_N_CIR_MAX = 64;
+  localparam int LIMIT_N_REP_MARGIN = 8;
+  localparam int LIMIT_CARRIER_RATIO2_MIN = 6;
+  localparam int LIMIT_CARRIER_RATIO2_MAX = 16;
+
   function automatic logic [31:0] field_mask(input int lsb, input int width);
     return ((32'd1 << width) - 32'd1) << lsb;
   endfunction

@@ -137,12 +137,12 @@ module mub_rx_buf
 
   always_comb begin
     tr_data = '0;
-    unique case (state_r)
+    case (state_r)
       C_T0:    tr_data = tr_r.ts[31:0];
       C_T1:    tr_data = {12'b0, tr_r.ant_sel, tr_r.rate, tr_r.gen, tr_r.ts[39:32]};
       C_T2:    tr_data = {3'b0, tr_r.mhr_len, qual_r, flags_out};
       C_T3:    tr_data = {tr_r.fp_offset, 2'b0, tr_r.payload_len};
-      C_IDLE, C_FLUSH, C_DIV: ;
+      default: ;
     endcase
   end
 
@@ -262,10 +262,10 @@ module mub_rx_buf
       .WIDTH(32)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (wr_en),
+      .i_wr_en  (wr_en && i_rst_n),
       .i_wr_addr(wr_ptr_r[BUF_AW-1:0]),
       .i_wr_data(wr_data),
-      .i_rd_en  (rd_en),
+      .i_rd_en  (rd_en && i_rst_n),
       .i_rd_addr(rd_ptr_r[BUF_AW-1:0]),
       .o_rd_data(rd_data)
   );

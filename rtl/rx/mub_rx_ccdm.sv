@@ -233,10 +233,10 @@ module mub_rx_ccdm
       .WIDTH(GROUP_W)
   ) u_buf (
       .i_clk    (i_clk),
-      .i_wr_en  (wr_en),
+      .i_wr_en  (wr_en && i_rst_n),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_data),
-      .i_rd_en  (busy_r),
+      .i_rd_en  (busy_r && i_rst_n),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data)
   );

@@ -92,7 +92,7 @@ module mub_rx_demap
     for (int b = 0; b < MAX_BITS; b++) begin
       llr4_r[b] <= '0;
     end
-    unique case (ctl3_r.map)
+    case (ctl3_r.map)
       MAP_BPSK: begin
         llr4_r[0] <= re3_r;
       end
@@ -175,7 +175,7 @@ module mub_rx_demap
   logic [          2:0] nbits;
 
   always_comb begin
-    unique case (ctl5_r.map)
+    case (ctl5_r.map)
       MAP_BPSK:  nbits = 3'd1;
       MAP_QPSK:  nbits = 3'd2;
       MAP_QAM16: nbits = 3'd4;

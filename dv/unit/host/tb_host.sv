@@ -560,6 +560,23 @@ module tb_host;
   endtask
 
   // ===========================================================================
+  // Checked writes of the read-write registers
+  // ===========================================================================
+  // The write is refused with PSLVERR when the merged word is out of range
+  task automatic write_checked(input reg_desc_t r, input logic [31:0] value,
+                               input logic [3:0] strb, inout logic [31:0] previous,
+                               input string what);
+    logic [31:0] merged;
+    bit          ok;
+    merged = strobed(previous, value, strb) & r.mask;
+    ok = word_ok(r.addr, merged);
+    wr(r.addr, value, strb, !ok);
+    if (ok) previous = merged;
+    rd_check(r.addr, previous, $sformatf("%s (strobes %04b, %s)", what, strb, ok ? "taken" :
+                                         "refused"));
+  endtask
+
+  // ===========================================================================
   // Test: registers
   // ===========================================================================
   task automatic test_regs();
@@ -603,16 +620,16 @@ module tb_host;
     // Read-write registers with full and partial strobes
     for (int i = 0; i < PLAIN_REGS; i++) begin
       r = plain_reg(i);
-      value = $urandom;
-      wr(r.addr, value);
-      rd_check(r.addr, value & r.mask, {r.name, " full write"});
-      previous = value & r.mask;
-      value = $urandom;
-      strb = 4'($urandom_range(1, 14));
-      wr(r.addr, value, strb);
-      rd_check(r.addr, strobed(previous, value, strb) & r.mask, {r.name, " strobed write"});
-      wr(r.addr, 32'h0, 4'h0);
-      rd_check(r.addr, strobed(previous, value, strb) & r.mask, {r.name, " write with no strobe"});
+      previous = r.reset;
+      for (int k = 0; k < 3; k++) begin
+        value = $urandom;
+        if (k == 0 && $urandom_range(0, 1)) begin
+          if (r.addr == A_FRAME_CFG) value = frame_word(random_bank()) | (value & ~r.mask);
+          if (r.addr == A_RF_CFG) value = rf_word(random_bank()) | (value & ~r.mask);
+        end
+        strb = (k == 0) ? 4'hF : ((k == 1) ? 4'($urandom_range(1, 14)) : 4'h0);
+        write_checked(r, value, strb, previous, $sformatf("%s write %0d", r.name, k));
+      end
       wr(r.addr, r.reset);
     end
 
@@ -1113,6 +1130,37 @@ module tb_host;
     check(cfg_matches(y, cfg), "commit contents after the frame");
     check(restart_clocks.size() == 0, "no restart after a single frame");
     bank_model = y;
+
+    // Acquisition in the clock of the restart wins under the new bank
+    clear_logs();
+    x = random_bank();
+    write_shadow(x);
+    wr(A_CMD, C_RX_START);
+    wait_clocks(2);
+    c = cyc + 4;
+    fork
+      wr_at(A_CMD, C_COMMIT, b);
+      pulse_at(EV_ACQUIRED, c);
+      begin
+        to_clock(c);
+        #1;
+        check(acq_evt.acquired && rx_cmd.restart, "acquisition and restart in one clock");
+      end
+    join
+    to_clock(b + 4);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == b + 2,
+          "acquisition with the restart: commit applied before it");
+    check(restart_clocks.size() == 1 && restart_clocks[0] == b + 2,
+          "acquisition with the restart: restart in the acquisition clock");
+    check(cfg_matches(x, cfg), "acquisition with the restart: frame under the new bank");
+    check(!rx_cmd.arm, "acquisition with the restart: single mode stops listening");
+    expect_state(ST_RX_FRAME, "acquisition with the restart starts the frame");
+    pulse(EV_SFD_FOUND);
+    wait_clocks(5);
+    pulse(EV_RELEASED);
+    wait_clocks(3);
+    expect_state(ST_IDLE, "single-mode frame after the restart ends in IDLE");
+    bank_model = x;
 
     // Timed commit while idle, time ahead, low bits ignored
     clear_logs();
@@ -1865,6 +1913,161 @@ module tb_host;
   endtask
 
   // ===========================================================================
+  // Test: frame setting limits
+  // ===========================================================================
+  function automatic logic [31:0] frame_fields(input int rate, input int mhr_len, input int n_rep,
+                                               input int n_cir);
+    return 32'(rate) | (32'(mhr_len) << 4) | (32'(n_rep) << 16) | (32'(n_cir) << 24);
+  endfunction
+
+  function automatic logic [31:0] ratio_field(input int ratio2);
+    return 32'(ratio2) << 8;
+  endfunction
+
+  // One write whose outcome is given by hand and must also match the model
+  task automatic limit_case(input logic [11:0] addr, input logic [31:0] value,
+                            input logic [3:0] strb, input bit ok, input string what);
+    reg_desc_t   r;
+    logic [31:0] previous;
+    logic [31:0] merged;
+    mub_cfg_s    cfg_before;
+    r = plain_reg(addr == A_FRAME_CFG ? 0 : 1);
+    rd(addr, previous);
+    merged = strobed(previous, value, strb) & r.mask;
+    check(word_ok(addr, merged) == ok, $sformatf("%s: limit model disagrees with the case", what));
+    cfg_before = cfg;
+    wr(addr, value, strb, !ok);
+    rd_check(addr, ok ? merged : previous, what);
+    check(cfg == cfg_before, {what, ": o_cfg changed by a shadow write"});
+  endtask
+
+  task automatic test_limits();
+    reg_desc_t        r;
+    logic      [31:0] frame_model;
+    logic      [31:0] rf_model;
+    logic      [31:0] value;
+    logic      [31:0] previous;
+    logic      [ 3:0] strb;
+    int               a;
+
+    $display("test_limits");
+    clear_status();
+
+    // Each limit and one past it, full writes
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 16, 8), 4'hF, 1'b1, "rate 0");
+    limit_case(A_FRAME_CFG, frame_fields(5, 0, 16, 8), 4'hF, 1'b1, "rate 5");
+    limit_case(A_FRAME_CFG, frame_fields(6, 0, 16, 8), 4'hF, 1'b0, "rate 6");
+    limit_case(A_FRAME_CFG, frame_fields(7, 0, 16, 8), 4'hF, 1'b0, "rate 7");
+    limit_case(A_FRAME_CFG, frame_fields(3, 16, 16, 8), 4'hF, 1'b1, "MAC header 16");
+    limit_case(A_FRAME_CFG, frame_fields(3, 17, 16, 8), 4'hF, 1'b0, "MAC header 17");
+    limit_case(A_FRAME_CFG, frame_fields(3, 31, 16, 8), 4'hF, 1'b0, "MAC header 31");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 2), 4'hF, 1'b1, "N_rep 16");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 15, 2), 4'hF, 1'b0, "N_rep 15");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 0, 2), 4'hF, 1'b0, "N_rep 0");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 128, 8), 4'hF, 1'b1, "N_rep 128");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 129, 8), 4'hF, 1'b0, "N_rep 129");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 255, 8), 4'hF, 1'b0, "N_rep 255");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 2), 4'hF, 1'b1, "N_cir 2");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 1), 4'hF, 1'b0, "N_cir 1");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 0), 4'hF, 1'b0, "N_cir 0");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 3), 4'hF, 1'b0, "N_cir 3, odd");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 128, 63), 4'hF, 1'b0, "N_cir 63, odd");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 72, 64), 4'hF, 1'b1, "N_cir 64");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 128, 65), 4'hF, 1'b0, "N_cir 65");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 128, 66), 4'hF, 1'b0, "N_cir 66");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 128, 127), 4'hF, 1'b0, "N_cir 127");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 71, 64), 4'hF, 1'b0, "N_rep 71 with N_cir 64");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 28, 20), 4'hF, 1'b1, "N_rep 28 with N_cir 20");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 27, 20), 4'hF, 1'b0, "N_rep 27 with N_cir 20");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 17, 10), 4'hF, 1'b0, "N_rep 17 with N_cir 10");
+    limit_case(A_FRAME_CFG, 32'h8000_FE08 | frame_fields(3, 0, 16, 8), 4'hF, 1'b1,
+               "reset fields with the unused bits set");
+    limit_case(A_RF_CFG, ratio_field(6), 4'hF, 1'b1, "carrier ratio field 6");
+    limit_case(A_RF_CFG, ratio_field(5), 4'hF, 1'b0, "carrier ratio field 5");
+    limit_case(A_RF_CFG, ratio_field(0), 4'hF, 1'b0, "carrier ratio field 0");
+    limit_case(A_RF_CFG, ratio_field(16), 4'hF, 1'b1, "carrier ratio field 16");
+    limit_case(A_RF_CFG, ratio_field(17), 4'hF, 1'b0, "carrier ratio field 17");
+    limit_case(A_RF_CFG, ratio_field(31) | 32'h0007_0001, 4'hF, 1'b0,
+               "carrier ratio field 31 with the flags");
+    limit_case(A_RF_CFG, ratio_field(13), 4'hF, 1'b1, "carrier ratio field 13");
+
+    // Partial writes are checked on the merged word
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 8), 4'hF, 1'b1, "start from N_rep 16, N_cir 8");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 0, 10), 4'b1000, 1'b0, "N_cir 10 alone over N_rep 16");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 18, 0), 4'b0100, 1'b1, "N_rep 18 alone");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 0, 10), 4'b1000, 1'b1, "N_cir 10 alone over N_rep 18");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 17, 0), 4'b0100, 1'b0, "N_rep 17 alone under N_cir 10");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 16, 0), 4'b0100, 1'b0, "N_rep 16 alone under N_cir 10");
+    limit_case(A_FRAME_CFG, frame_fields(7, 31, 16, 8), 4'b1100, 1'b1,
+               "N_rep 16 and N_cir 8 in one write, bad low bytes not strobed");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 129, 0), 4'b0100, 1'b0, "N_rep 129 alone");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 128, 0), 4'b0100, 1'b1, "N_rep 128 alone");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 0, 64), 4'b1000, 1'b1, "N_cir 64 alone");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 0, 121), 4'b1000, 1'b0, "N_cir 121 alone");
+    limit_case(A_FRAME_CFG, frame_fields(0, 0, 71, 0), 4'b0100, 1'b0, "N_rep 71 alone under N_cir 64");
+    limit_case(A_FRAME_CFG, frame_fields(6, 0, 0, 0), 4'b0001, 1'b0, "rate 6 alone");
+    limit_case(A_FRAME_CFG, frame_fields(7, 16, 0, 0), 4'b0010, 1'b1,
+               "MAC header bit 8 alone, rate 7 not strobed");
+    limit_case(A_FRAME_CFG, frame_fields(3, 1, 0, 0), 4'b0001, 1'b0,
+               "MAC header low bits make 17 with bit 8");
+    limit_case(A_FRAME_CFG, frame_fields(5, 0, 0, 0), 4'b0001, 1'b1,
+               "rate 5 and MAC header 16 across two bytes");
+    limit_case(A_FRAME_CFG, 32'hFFFF_FFFF, 4'b0000, 1'b1, "no strobe");
+    limit_case(A_RF_CFG, 32'hFFFF_FF01, 4'b0001, 1'b1, "antenna bit alone, ratio not strobed");
+    limit_case(A_RF_CFG, ratio_field(5), 4'b0010, 1'b0, "carrier ratio field 5 alone");
+    limit_case(A_RF_CFG, 32'h0000_E000 | ratio_field(6), 4'b0010, 1'b1,
+               "carrier ratio field 6 alone with unused bits");
+    limit_case(A_RF_CFG, 32'h0007_0000 | ratio_field(17), 4'b0110, 1'b0,
+               "carrier ratio field 17 with the mode flags");
+    limit_case(A_RF_CFG, 32'h0007_0000 | ratio_field(31), 4'b0100, 1'b1,
+               "mode flags alone, ratio not strobed");
+    limit_case(A_RF_CFG, ratio_field(16), 4'b0010, 1'b1, "carrier ratio field 16 alone");
+
+    // A refused write sets no error or interrupt bit
+    rd_check(A_ERROR, 32'h0, "ERROR after refused writes");
+    rd_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after refused writes");
+
+    // Random writes against the model, then a commit of what was kept
+    for (int i = 0; i < 400; i++) begin
+      r = plain_reg($urandom_range(0, 1));
+      rd(r.addr, previous);
+      if (r.addr == A_FRAME_CFG) begin
+        value = frame_fields(
+            $urandom_range(0, 7),
+            $urandom_range(0, 18),
+            $urandom_range(0, 3) == 0 ? $urandom_range(0, 255) : $urandom_range(14, 130),
+            $urandom_range(0, 3) == 0 ? $urandom_range(0, 127) : $urandom_range(0, 66)
+        ) | ($urandom & ~r.mask);
+      end else begin
+        value = (32'($urandom) & ~ratio_field(31)) | ratio_field($urandom_range(4, 18));
+      end
+      strb = 4'($urandom_range(0, 15));
+      write_checked(r, value, strb, previous, $sformatf("random limit write %0d", i));
+    end
+    rd(A_FRAME_CFG, frame_model);
+    rd(A_RF_CFG, rf_model);
+    check(frame_word_ok(frame_model) && rf_word_ok(rf_model), "shadow bank left in range");
+    wr_at(A_CMD, C_COMMIT, a);
+    to_clock(a + 2);
+    check(
+        cfg.rate == frame_model[2:0] && cfg.mhr_len == frame_model[8:4]
+          && cfg.n_rep == frame_model[23:16] && cfg.n_cir == frame_model[30:24]
+          && cfg.ant_sel == rf_model[0] && cfg.carrier_ratio2 == rf_model[12:8]
+          && cfg.rx_continuous == rf_model[16] && cfg.rx_rearm == rf_model[17]
+          && cfg.turnaround_en == rf_model[18],
+        "committed bank equals the last accepted shadow words");
+
+    // Refused writes before a commit leave the accepted values
+    wr(A_FRAME_CFG, frame_fields(6, 0, 16, 8), 4'hF, 1'b1);
+    wr(A_RF_CFG, ratio_field(20), 4'hF, 1'b1);
+    wr_at(A_CMD, C_COMMIT, a);
+    to_clock(a + 2);
+    check(cfg.rate == frame_model[2:0] && cfg.carrier_ratio2 == rf_model[12:8],
+          "commit after refused writes keeps the accepted values");
+    rd_check(A_ACT_BASE, frame_model & plain_reg(0).mask, "ACT_FRAME_CFG after refused writes");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1896,6 +2099,10 @@ module tb_host;
     if (test_name == "corner" || test_name == "all") begin
       reset_dut();
       test_corner();
+    end
+    if (test_name == "limits" || test_name == "all") begin
+      reset_dut();
+      test_limits();
     end
     if (test_name == "random" || test_name == "all") begin
       reset_dut();

@@ -178,4 +178,33 @@ package tb_host_pkg;
       | (32'(b.rx_rearm) << 17) | (32'(b.turnaround_en) << 18);
   endfunction
 
+  // ===========================================================================
+  // Limits of the frame settings
+  // ===========================================================================
+  function automatic bit frame_word_ok(input logic [31:0] word);
+    int rate;
+    int mhr_len;
+    int n_rep;
+    int n_cir;
+    rate    = int'(word[2:0]);
+    mhr_len = int'(word[8:4]);
+    n_rep   = int'(word[23:16]);
+    n_cir   = int'(word[30:24]);
+    return rate <= 5 && mhr_len <= 16 && n_rep >= 16 && n_rep <= 128 && n_cir >= 2 && n_cir <= 64
+      && n_cir % 2 == 0 && n_rep >= n_cir + 8;
+  endfunction
+
+  function automatic bit rf_word_ok(input logic [31:0] word);
+    int ratio2;
+    ratio2 = int'(word[12:8]);
+    return ratio2 >= 6 && ratio2 <= 16;
+  endfunction
+
+  // Whether a write that leaves a register at this word is accepted
+  function automatic bit word_ok(input logic [11:0] addr, input logic [31:0] word);
+    if (addr == A_FRAME_CFG) return frame_word_ok(word);
+    if (addr == A_RF_CFG) return rf_word_ok(word);
+    return 1'b1;
+  endfunction
+
 endpackage

@@ -50,6 +50,9 @@ def package_expectations():
         expected[f"MUB_{name}_SHIFT"] = lsb
         expected[f"MUB_{name}_MASK"] = ((1 << width) - 1) << lsb
 
+    for name, value in re.findall(r"localparam\s+int\s+LIMIT_(\w+)\s*=\s*(\d+);", text):
+        expected[f"MUB_LIMIT_{name}"] = int(value)
+
     for body, type_name in re.findall(r"typedef\s+enum\s+logic\s*\[[^\]]*\]\s*\{([^}]*)\}\s*(\w+);", text):
         if type_name not in ENUM_PREFIXES:
             continue
@@ -72,6 +75,11 @@ def test_package_parsed():
     expected = package_expectations()
     assert sum(name.startswith("MUB_REG_") for name in expected) == 36
     assert len(expected) > 150
+
+
+def test_limits_parsed():
+    expected = package_expectations()
+    assert sum(name.startswith("MUB_LIMIT_") for name in expected) == 9
 
 
 def test_every_package_item_in_header():
