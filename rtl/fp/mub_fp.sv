@@ -32,13 +32,19 @@ module mub_fp
   localparam int SFD_AFTER = 1026;
   localparam int BASE_OFF = SFD_AFTER - CIR_PEAK_BIN;
 
+  // The interpolation places a path at its plateau point, half a sample after
+  // the start of the DAC hold that the device time refers to. The half sample
+  // is added to the antenna delay when it is latched, outside the timestamp
+  // pipeline.
+  localparam int HALF_SAMPLE = TIME_PER_SMP / 2;
+
   logic abort;
   assign abort = i_rx_cmd.abort || i_tl.abort || i_tl.frame_start;
 
   // ===========================================================================
   // Frame inputs
   // ===========================================================================
-  logic        [           15:0]            ant_delay_r;
+  logic        [           16:0]            ant_delay_r;
   // The summary is kept whole, though the flags go to the back end directly
   // verilator lint_off UNUSEDSIGNAL
   mub_est_s                                 est_r;
@@ -55,7 +61,7 @@ module mub_fp
     if (!i_rst_n) begin
       ant_delay_r <= '0;
     end else if (i_tl.frame_start) begin
-      ant_delay_r <= i_cfg.ant_sel ? i_cfg.ant_delay1 : i_cfg.ant_delay0;
+      ant_delay_r <= 17'(i_cfg.ant_sel ? i_cfg.ant_delay1 : i_cfg.ant_delay0) + 17'(HALF_SAMPLE);
     end
   end
 

@@ -4,11 +4,15 @@
 # ==============================================================================
 """Write mub_fp_bias_pkg.sv.
 
-A single band-limited path gives the correlation magnitudes
-y[n] = |h(n - tau)| with h(x) = sinc(x) + sinc(x - 1), the two-sample plateau
-of the correlator seen through an ideal band limit. For a local maximum at bin
-m and tau = m + delta, delta in (-1, 0], the ratio r = y[m+1] / (y[m-1] + y[m+1])
-rises from 0 to 1. Entry i holds round(-64 delta) for r = (i + 0.5) / 256.
+Pulse model: each chip is held by the DAC for two samples, and the analog
+path is a Gaussian low-pass with its -3 dB point at 250 MHz. A single path
+then gives the correlation magnitudes y[n] = |h(n - tau)| with
+h(x) = p(x + 0.5), where p(t) is the held chip seen through the filter and
+t counts samples from the start of the hold. The plateau point x = 0 lies
+half a sample after that start. For a local maximum at bin m and
+tau = m + delta, delta in (-1, 0], the ratio r = y[m+1] / (y[m-1] + y[m+1])
+rises with delta. Entry i holds round(-64 delta) for r = (i + 0.5) / 256,
+held at 64 or 0 where r lies outside the cell's range.
 """
 
 import math
@@ -16,15 +20,20 @@ from pathlib import Path
 
 ENTRIES = 256
 SCALE = 64
+SAMPLE_NS = 1.0 / 0.9984
+CUTOFF_GHZ = 0.25
+HOLD_SAMPLES = 2.0
+SIGMA = math.sqrt(math.log(2.0)) / (2.0 * math.pi * CUTOFF_GHZ) / SAMPLE_NS
 OUT = Path(__file__).with_name("mub_fp_bias_pkg.sv")
 
 
-def sinc(x):
-    return 1.0 if x == 0.0 else math.sin(math.pi * x) / (math.pi * x)
+def held_chip(t):
+    scale = SIGMA * math.sqrt(2.0)
+    return 0.5 * (math.erf(t / scale) - math.erf((t - HOLD_SAMPLES) / scale))
 
 
 def shape(x):
-    return abs(sinc(x) + sinc(x - 1.0))
+    return abs(held_chip(x + 0.5))
 
 
 def ratio(delta):

@@ -11,6 +11,10 @@ module tb_cir_fp;
   localparam int HALF_SPAN = 40;
   localparam real PI = 3.14159265358979;
 
+  // The timestamp refers to the start of the held DAC sample, half a sample
+  // ahead of the plateau point that the synthetic paths are placed by
+  localparam int HALF_SAMPLE = 32;
+
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
   mub_cfg_s     cfg;
@@ -60,9 +64,23 @@ module tb_cir_fp;
     $error("%s", what);
   endtask
 
-  function automatic real sinc(input real x);
-    if (x == 0.0) return 1.0;
-    return $sin(PI * x) / (PI * x);
+  // Abramowitz and Stegun 7.1.26, error below 1.5e-7
+  function automatic real erf(input real x);
+    real t, y, sign;
+    sign = x < 0.0 ? -1.0 : 1.0;
+    x = x < 0.0 ? -x : x;
+    t = 1.0 / (1.0 + 0.3275911 * x);
+    y    = 1.0 - (((((1.061405429 * t - 1.453152027) * t) + 1.421413741) * t
+                   - 0.284496736) * t + 0.254829592) * t * $exp(-x * x);
+    return sign * y;
+  endfunction
+
+  // Chip held for two samples through a 250 MHz Gaussian low-pass, with the
+  // plateau point x = 0 half a sample after the start of the hold
+  function automatic real pulse(input real x);
+    real sigma;
+    sigma = $sqrt($ln(2.0)) / (2.0 * PI * 0.25) * 0.9984;
+    return 0.5 * (erf((x + 0.5) / (sigma * $sqrt(2.0))) - erf((x - 1.5) / (sigma * $sqrt(2.0))));
   endfunction
 
   // ===========================================================================
@@ -154,13 +172,13 @@ module tb_cir_fp;
           longint pos;
           real    h;
           pos = longint'($floor(t_a)) + offset - span_start;
-          h   = sinc(real'(pos + span_start) - t_a) + sinc(real'(pos + span_start) - t_a - 1.0);
+          h   = pulse(real'(pos + span_start) - t_a);
           if (pos >= 0 && pos < span_len) begin
             ca_re[pos] += sign_a * gain * h * $cos(angle);
             ca_im[pos] += sign_a * gain * h * $sin(angle);
           end
           pos = longint'($floor(t_b)) + offset - span_start;
-          h   = sinc(real'(pos + span_start) - t_b) + sinc(real'(pos + span_start) - t_b - 1.0);
+          h   = pulse(real'(pos + span_start) - t_b);
           if (pos >= 0 && pos < span_len) begin
             cb_re[pos] += sign_b * gain * h * $cos(angle);
             cb_im[pos] += sign_b * gain * h * $sin(angle);
@@ -233,7 +251,7 @@ module tb_cir_fp;
 
     // True SFD reference of the path, in device time units
     sfd_true = first - early + 2048.0 * last * (1.0 + drift) + 1026.0 * (1.0 + drift);
-    want     = longint'(64.0 * sfd_true) - ant_delay;
+    want     = longint'(64.0 * sfd_true) - ant_delay - HALF_SAMPLE;
     diff     = (longint'(got.ts) - want) & ((64'd1 << 40) - 1);
     if (diff >= (64'd1 << 39)) diff -= (64'd1 << 40);
     $display("%s: error %0d units (%0d pairs, bin steps %0d, step_acc %0d)", name, diff, got_pairs,

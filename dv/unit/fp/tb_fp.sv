@@ -9,6 +9,10 @@ module tb_fp;
   localparam int WATCHDOG = 200_000;
   localparam real PI = 3.14159265358979;
 
+  // The timestamp refers to the start of the held DAC sample, half a sample
+  // ahead of the plateau point that the synthetic paths are placed by
+  localparam int HALF_SAMPLE = 32;
+
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
   mub_cfg_s    cfg;
@@ -59,16 +63,30 @@ module tb_fp;
   // ===========================================================================
   // Estimate shapes
   // ===========================================================================
-  // A path at tau gives the band-limited two-sample plateau sinc(x) + sinc(x-1)
+  // A path at tau gives the held-chip pulse(x) below at x = b - tau
   typedef struct {
     real tau;
     real amp;
     real phase;
   } path_t;
 
-  function automatic real sinc(input real x);
-    if (x == 0.0) return 1.0;
-    return $sin(PI * x) / (PI * x);
+  // Abramowitz and Stegun 7.1.26, error below 1.5e-7
+  function automatic real erf(input real x);
+    real t, y, sign;
+    sign = x < 0.0 ? -1.0 : 1.0;
+    x = x < 0.0 ? -x : x;
+    t = 1.0 / (1.0 + 0.3275911 * x);
+    y    = 1.0 - (((((1.061405429 * t - 1.453152027) * t) + 1.421413741) * t
+                   - 0.284496736) * t + 0.254829592) * t * $exp(-x * x);
+    return sign * y;
+  endfunction
+
+  // Chip held for two samples through a 250 MHz Gaussian low-pass, with the
+  // plateau point x = 0 half a sample after the start of the hold
+  function automatic real pulse(input real x);
+    real sigma;
+    sigma = $sqrt($ln(2.0)) / (2.0 * PI * 0.25) * 0.9984;
+    return 0.5 * (erf((x + 0.5) / (sigma * $sqrt(2.0))) - erf((x - 1.5) / (sigma * $sqrt(2.0))));
   endfunction
 
   real    bin_re [1024];
@@ -85,7 +103,7 @@ module tb_fp;
       bin_im[b] = noise * ni;
       foreach (paths[p]) begin
         real h;
-        h = sinc(b - paths[p].tau) + sinc(b - paths[p].tau - 1.0);
+        h = pulse(b - paths[p].tau);
         bin_re[b] += paths[p].amp * h * $cos(paths[p].phase);
         bin_im[b] += paths[p].amp * h * $sin(paths[p].phase);
       end
@@ -122,7 +140,7 @@ module tb_fp;
     step_term  = floor_div(f.step_acc * recip + 512, 1024);
     span       = 2048 * last - 1024 * (f.pairs - 1) + 514;
     drift_term = floor_div(f.drift * span + (64'd1 << 29), 64'd1 << 30);
-    value      = 64 * base - fp_offset + step_term + drift_term - f.ant_delay;
+    value      = 64 * base - fp_offset + step_term + drift_term - f.ant_delay - HALF_SAMPLE;
     return value & ((64'd1 << 40) - 1);
   endfunction
 
@@ -237,7 +255,7 @@ module tb_fp;
     check_eq({name, " invalid"}, got.invalid, !want_valid);
     if (!want_valid) return;
     offset_true = 64.0 * (peak_bin - first_tau);
-    ts_true     = 64.0 * (f.anchor - 256 + first_tau + 2048 * 30 + 1026) - f.ant_delay;
+    ts_true = 64.0 * (f.anchor - 256 + first_tau + 2048 * 30 + 1026) - f.ant_delay - HALF_SAMPLE;
     check_near({name, " fp_offset"}, real'(got.fp_offset), offset_true, tol);
     check_eq({name, " formula"}, got.ts, formula(f, peak_bin, got.fp_offset));
     check_near({name, " ts error"}, real'(wrap_diff(got.ts, ts_true)), 0.0, tol + 1.0);
@@ -282,8 +300,10 @@ module tb_fp;
     path_t paths[$];
     real   tau;
     tau = 246.3;
-    paths.push_back('{tau: tau, amp: 200000.0, phase: 0.3});
-    paths.push_back('{tau: tau + 10.0, amp: 400000.0, phase: 2.1});
+    // The held-chip plateau peaks near 0.93 of the amplitude, which must stay
+    // over 15.9 times the noise floor in the third case
+    paths.push_back('{tau: tau, amp: 240000.0, phase: 0.3});
+    paths.push_back('{tau: tau + 10.0, amp: 480000.0, phase: 2.1});
 
     live.fp_factor = 8'h60;
     live.fp_window = 7'd5;
