@@ -66,8 +66,6 @@ module mub_rx_buf
   assign used = wr_ptr_r - rd_ptr_r;
   assign free_words = BUF_WORDS - used;
   assign room = free_words > BUF_PTR_W'(resv_words_r);
-  assign o_can_reserve = (free_words >= BUF_PTR_W'(resv_words_r) + RESV_WORDS)
-                       && ((desc_cnt_r + (DESC_AW + 1)'(resv_pkts_r)) < DESC_SLOTS);
 
   // ===========================================================================
   // Packer, four octets to a word
@@ -132,6 +130,10 @@ module mub_rx_buf
   assign part_keep = 4'((5'd1 << snap_lanes_r) - 5'd1);
   assign flush_wr = (state_r == C_FLUSH) && (snap_lanes_r != '0) && !snap_cut_r && room;
   assign flush_cut = (state_r == C_FLUSH) && (snap_lanes_r != '0) && !snap_cut_r && !room;
+
+  // A reservation in the flush clock must leave room for the partial word written in that clock
+  assign o_can_reserve = (free_words >= BUF_PTR_W'(resv_words_r) + RESV_WORDS + BUF_PTR_W'(flush_wr))
+                       && ((desc_cnt_r + (DESC_AW + 1)'(resv_pkts_r)) < DESC_SLOTS);
   assign tr_wr = (state_r == C_T0) || (state_r == C_T1) || (state_r == C_T2) || (state_r == C_T3);
   assign flags_out = tr_r.flags | (16'(snap_cut_r) << FLAG_CUT);
 
