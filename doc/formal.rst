@@ -1,0 +1,362 @@
+==================================
+Mirabilite-UWB formal verification
+==================================
+
+1 Method
+========
+
+The proofs cover the control blocks whose faults simulation finds least
+easily: the transmit packet FIFO, the RX buffer and its stream output, the
+commit of the configuration banks and the APB4 port of the host. Each proof
+has its own folder below dv/formal with a SymbiYosys job. The tx_fifo and
+rx_buf folders also hold the harness modules, which the proofs
+tx_fifo_space, rx_buf_space, rx_stream and rx_close share, each selecting
+its own group of properties by a define. A harness instantiates the block,
+drives its inputs freely within assumptions taken from the unit's
+interface, keeps a small reference model where a property needs one, and
+checks the properties as immediate assertions. Internal signals are read by
+hierarchical name, and the RTL is never changed.
+
+The prover reads only immediate assertions and single-expression clocked
+properties, so each RTL file is read from a copy with its assertion
+section removed. The copy is made by dv/formal.mk, which stops if the
+removed section holds any logic. The RAM wrapper mub_ram_1r1w is replaced
+by a formal model with the wrapper's ports and timing (read data one clock
+after the enable, held until the next read, contents not reset). A read of
+the address written in the same clock returns an arbitrary word, which
+stands for the X of the macro model.
+
+Every harness asserts reset in its first clock. Only the APB proof also
+asserts reset at arbitrary later clocks.
+
+2 Running
+=========
+
+``make formal`` runs every proof and then reruns a set of unit tests with
+the proved properties bound in as concurrent SVA (section 5). It fails when
+a proof ends in anything but PASS (a failed assertion, an induction that
+does not close, a time-out or a tool error) unless the proof is listed in
+dv/formal/known_issues.txt, and it fails when any SVA rerun fails. The
+time-out is 600 s for tx_fifo, tx_fifo_space, rx_buf and rx_abort and 300 s
+for the others. ``make formal-NAME`` runs one proof. Logs, traces and the
+status of each proof are written to build/formal. The proofs use the smtbmc
+engine with the yices or bitwuzla solver.
+
+3 Proofs
+========
+
+3.1 Summary
+-----------
+
+The proofs, their bounds and the results of the run made for this document
+are given in the following table. A bounded proof (BMC) shows that no
+property fails within the stated number of clocks from reset. A k-induction
+proof holds in every reachable state.
+
+==============  ============================  =================  ===========  ========
+Proof           Block and size                Bound              Result       Run time
+==============  ============================  =================  ===========  ========
+tx_fifo         mub_tx_fifo, 4 words,         BMC, 12 clocks     PASS         33 s
+                2 length entries
+tx_fifo_space   mub_tx_fifo, 4 words,         BMC, 10 clocks     PASS         33 s
+                2 length entries
+tx_fifo_cut     mub_tx_fifo, 512 words,       k-induction, 6     PASS         2 s
+                512 length entries
+rx_buf          mub_rx_buf, full size         BMC, 22 clocks     PASS         77 s
+rx_buf_space    mub_rx_buf, full size         k-induction, 8     UNKNOWN      4 s
+rx_stream       mub_rx_buf, full size         k-induction, 8     PASS         3 s
+rx_close        mub_rx_buf, full size         BMC, 40 clocks     PASS         17 s
+rx_abort        mub_rx, full size             BMC, 56 clocks     PASS         82 s
+host_commit     mub_host_bank with            k-induction, 12    PASS         32 s
+                mub_host_seq
+apb             mub_host                      k-induction, 4     PASS         14 s
+==============  ============================  =================  ===========  ========
+
+The run times are those of one ``make formal`` with two make jobs on a
+shared machine whose load average was about 40 on 8 cores. Alone, on the
+same machine, tx_fifo took 27 s and tx_fifo_space 24 s. rx_buf_space ends
+UNKNOWN because its induction step fails (section 4).
+
+3.2 Transmit packet FIFO
+------------------------
+
+The harness of tx_fifo and tx_fifo_space writes packets whose every word
+names its packet number and word index, so each octet read out shows which
+packet and position it came from. The model counts packets written and
+popped, records the words and octets of each packet, and follows the
+packet owned by the frame in progress. Its assumptions are the transmit
+path's use of the FIFO:
+
+* TKEEP is 1111 on every beat but the last, and contiguous from bit 0 on
+  the last;
+* a pop only while a packet is at the head;
+* a frame begins only with a pop of a packet that is not oversize, and
+  only while no frame is in progress or in the clock in which one ends;
+* a frame ends only while one is in progress (by its last sample or an
+  abort);
+* an octet is taken only while offered, while its frame is in progress and
+  not in the clock that ends it;
+* no pop, frame command or take in the reset clock.
+
+The properties are given in the following table.
+
+==============  ================================================================
+Proof           Property
+==============  ================================================================
+tx_fifo         Octets are offered only while a frame owns a packet.
+tx_fifo         Every offered octet is the expected byte of the expected word
+                of the owned packet, which is the oldest packet not yet
+                popped. Packets therefore leave whole and in order, with
+                nothing lost or duplicated, and an abort leaves the packets
+                behind the owned one untouched.
+tx_fifo         No word beyond the owned packet's last is offered.
+tx_fifo         While words of the owned packet remain, the next one is
+                offered within three clocks.
+tx_fifo         The head entry is valid exactly while a packet is queued, and
+                its octet count equals the count written.
+tx_fifo_space   The held words equal the model's (queued packets, the owned
+                packet and any packet dropped during the frame), never exceed
+                the depth, and no word is written into a full FIFO.
+tx_fifo_space   TREADY is low exactly while the words or the length entries
+                are full.
+tx_fifo_cut     The write count is a whole number of words and at most 1,516.
+tx_fifo_cut     While the tail of a cut packet is discarded, the count is at
+                the cut length, TREADY stays high, no word is stored and the
+                packet's entry is oversize with 1,516 octets.
+tx_fifo_cut     No write into a full FIFO and no push into a full length
+                queue. The length count equals the RAM, in-flight and
+                look-ahead entries, and the head is valid whenever the count
+                is not zero.
+==============  ================================================================
+
+The cut at 1,516 octets needs 379 stored words, which the small FIFO of the
+bounded proofs cannot hold, so the cut is proved only by tx_fifo_cut at
+full size. That proof uses the same assumptions without the word tags.
+
+A cover run made here with the tx_fifo harness reached, within its 12
+clocks, a packet read whole with a second packet popped (clock 10) and an
+abort of a frame with words left while another packet was queued (clock
+4).
+
+3.3 RX buffer and stream
+------------------------
+
+The harness drives mub_rx_buf as mub_rx does. Its assumptions are:
+
+* a reservation only with o_can_reserve, while no frame is open or waiting
+  to close, and never with a close;
+* octets only inside an open frame and only while the closer is idle, because
+  a payload word and a trailer word share the write port (the decoder keeps
+  to this, as a frame's first octet follows its reservation by at least one
+  CCDM block);
+* a close only for an open frame, held until accepted, with no octets while
+  it is pending;
+* in every proof but rx_close, a quality denominator of zero, which takes
+  the divider's short exit and keeps the bounded search deep enough to
+  finish a packet.
+
+Each octet carries the low bits of its frame number and octet index, and
+each trailer carries the frame number (timestamp word), its inverse
+(first-path offset field) and the frame's octet count (payload length
+field), with the CUT flag clear on entry. The properties are given in the
+following table.
+
+==============  ================================================================
+Proof           Property
+==============  ================================================================
+rx_buf          Every data beat but the last of a packet has TKEEP 1111, and
+                its octets are the next octets of the packet's own frame.
+rx_buf          The last beat closes four trailer words of the expected frame
+                (timestamp word and first-path field), TUSER equals a
+                non-zero flag word, and the data octets equal the payload
+                length, or do not exceed it when CUT is set.
+rx_buf          No packet leaves before its frame is queued, and no frame is
+                queued before its close is accepted.
+rx_buf          A stalled beat stays offered and unchanged.
+rx_buf          A queued packet is offered within four clocks while TREADY
+                is high.
+rx_buf_space    The written and reserved words never exceed the 512-word
+                buffer, so payload never takes a trailer's room.
+rx_stream       The output stage never holds more than two beats, its write
+                slot follows its read slot, and a stalled beat stays offered
+                and unchanged.
+rx_close        An accepted close leaves its packet queued within 23 clocks,
+                with the full quality division.
+==============  ================================================================
+
+3.4 Run time of rx_buf
+----------------------
+
+Each step of the rx_buf search costs several times the one before, from the
+512-word buffer and the octet tags. A depth of 22 clocks took about 50 s
+alone and 77 s under the load of section 3.1. The first packet then leaves
+whole, and the second frame is reserved, filled, closed and queued, but its
+last beat lies beyond the bound, so the order between two packets is not
+shown by this proof. A cover run made here with the same harness reached
+two queued frames, with the first packet delivered, at clock 18, and did
+not reach the second packet's last beat within 22 clocks. A single run at
+a depth of 24 clocks took 81 s and passed.
+
+3.5 Receive abort
+-----------------
+
+rx_abort takes the whole receive back end (mub_rx) with every input free
+except that no SFD, frame start or second abort follows an abort. The
+leaf modules mub_rx_ccdm, mub_rx_demap and mub_rx_parse are cut out and
+their outputs left free, which covers any behaviour of the decoder and
+keeps the search fast. It
+checks that the decoder is idle in the clock after rx_cmd.abort and that
+the closer is idle with no close pending 48 clocks after it, which is one
+close already in the closer and the aborted frame's own close, at 23 clocks
+each. The bound is checked only for aborts in the first 8 clocks of the
+56-clock search. The same proof with a bound of 40 clocks fails, so the
+bound is close to the closer's real worst case.
+
+3.6 Bank commit and generation
+------------------------------
+
+host_commit connects mub_host_bank and mub_host_seq as mub_host does, with
+every command, time, event and shadow setting free. Device time steps by
+three samples per clock or is loaded. A model records the last requested
+bank, whether a request is pending, the commit time and whether that time
+has been reached (comparison modulo 2^34, a difference with its top bit
+set counts as not yet reached). The properties are given in the following
+table.
+
+===============  ==========================================================
+Topic            Property
+===============  ==========================================================
+Generation       The active bank changes only in the clock after an
+                 application, and the generation then increases by exactly
+                 one.
+Replacement      The applied bank is the last one requested before the
+                 application, so a second request replaces the pending
+                 bank.
+Frame boundary   An application happens only with a request pending, never
+                 while a frame is in progress, and never in the clock of an
+                 acquisition, an accepted TX command or a TX start.
+Timed commit     A timed commit applies only after its time has been
+                 reached.
+Promptness       A pending bank whose time has come applies in the first
+                 clock with no frame, acquisition or accepted TX command.
+One generation   While a TX frame waits or is sent, its recorded generation
+                 equals the active one. While an RX frame is in progress,
+                 the active generation equals the one at its acquisition.
+Abort            An abort leaves the sequencer idle or re-arming in the
+                 next clock, with the receive abort pulsed and no TX start.
+                 A re-arm with no command is listening in the next clock.
+===============  ==========================================================
+
+3.7 APB4 port
+-------------
+
+apb takes the whole host unit with free APB4 inputs, free events from the
+other units and a reset that may be asserted in any clock. The properties
+are that PREADY is high only in an access phase (PSEL and PENABLE) while
+reset is high and was high in the clock before, that PSLVERR is high only
+with PREADY, that every access phase out of reset completes with no wait
+state, that PRDATA is zero unless a read completes without error, and that
+bits 5:0 of the device time are zero.
+
+4 Known failure
+===============
+
+rx_buf_space fails. In the clock in which the closer writes the previous
+frame's partial word (C_FLUSH), o_can_reserve is computed from the free
+count before that write. A reservation granted in that clock raises the
+written and reserved words to 513 of 512. The induction step shows it
+from a state with 504 words used and one trailer reserved. Such a
+reservation happens in mub_rx when an SFD closes the frame in progress,
+because the new frame's promotion waits only for the close to be
+accepted. With TREADY low the last trailer word of the new frame then
+overwrites the oldest unread word. The base case from reset passes to 8
+clocks, and no bounded proof from reset reaches a nearly full buffer. The
+failure is listed in dv/formal/known_issues.txt.
+
+5 Properties in simulation
+==========================
+
+Every property above that can be written without the harness's model is
+also a concurrent assertion, either in the RTL or in a checker bound into
+the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 14 unit tests of
+the transmit path, the receive back end and the host with the checkers
+bound in, and all 14 passed in the simulator. The correspondence is given
+in the following table.
+
+==============  =============================================================
+Proof           Concurrent assertions
+==============  =============================================================
+tx_fifo         f_octets_in_frame, and in the RTL a_head_when_buffered,
+                a_len_count_sum, a_len_no_overflow
+tx_fifo_space   f_ready_with_room, and in the RTL a_no_overflow
+tx_fifo_cut     f_count_words, f_discard_at_cut, f_nothing_past_cut,
+                f_cut_entry, f_ready_at_cut, f_ready_with_room, and in the
+                RTL a_no_overflow, a_len_no_overflow, a_len_count_sum,
+                a_look_ahead_bound, a_head_when_buffered
+rx_buf          f_reserve_kept, f_close_queued, and in the RTL
+                stable_while_stalled_a, no_buffer_overflow_a
+rx_buf_space    f_reserve_kept
+rx_stream       f_out_stage, and in the RTL out_queue_bound_a,
+                stable_while_stalled_a
+rx_close        f_close_queued
+rx_abort        f_abort_decoder_idle, f_abort_closed
+host_commit     f_apply_once, f_apply_bank, f_apply_timed, f_apply_free,
+                f_replace, f_abort_idle, f_rearm_listen, f_tx_generation,
+                and in the RTL a_gen_only_on_apply, a_bank_only_on_apply,
+                a_no_apply_in_frame, a_no_commit_in_frame
+apb             f_no_wait, f_read_data_zero, and in the RTL
+                a_ready_in_access, a_err_with_ready, a_no_ready_in_reset
+==============  =============================================================
+
+The order and content properties of tx_fifo and rx_buf (octet tags, trailer
+frame numbers, octet counts), the held-word model of tx_fifo_space, the
+RX-frame generation check and the device-time check exist only in the
+harnesses. In simulation the unit tests compare frame data with the
+reference model instead.
+
+6 Planted faults
+================
+
+To show that the harnesses can fail, the faults in the following table were
+applied by hand to copies of the RTL in the build folder and the proof was
+run against each copy. These are deliberate test bugs. They are not part
+of ``make formal`` and the RTL does not contain them.
+
+==============  ===========  ===================================================
+Proof           Result       Fault in the copy
+==============  ===========  ===================================================
+tx_fifo_cut     UNKNOWN      TREADY without the cut-length bypass
+                             (``at_cut || !full`` becomes ``!full``)
+tx_fifo         FAIL         head pointer advanced one word too far at a pop
+host_commit     FAIL         bank applied in the clock of an acquisition
+rx_buf          FAIL         trailer word 0 with its bit 0 inverted
+apb             FAIL         PREADY in the setup phase
+rx_close        FAIL         closer held in its third trailer state after the
+                             short divider exit
+==============  ===========  ===================================================
+
+The first fault needs 379 stored words to show, so the bounded base case
+does not reach it and the induction step fails instead. ``make formal``
+counts that as a failure.
+
+The bound checkers of section 5 were checked the same way. A checker
+asserting that TREADY is always low failed in sva_tx_lengths, and
+f_apply_once with its consequent inverted failed in sva_host_commit.
+
+7 Not proved
+============
+
+The following was not proved:
+
+* the AXI4-Stream and APB4 ports of mub_top as a whole, which is too large
+  for the prover, so the ports are proved on mub_rx_buf and mub_host;
+* packet order across two RX packets (section 3.4), and any order property
+  beyond 12 clocks in the transmit FIFO;
+* the RX buffer with octets arriving while the closer is busy, and the
+  order proof with a non-zero quality denominator;
+* the RAM wrapper itself, including its macro tiling, which the formal
+  model replaces;
+* the abort progress of mub_acq, mub_cir, mub_fp and mub_rake, and the
+  re-arm within 333 cycles at the top level (only the sequencer's abort, the
+  RX closer bound and the abort of mub_rx are proved);
+* reset in mid-operation, except in the apb proof.

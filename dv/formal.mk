@@ -1,0 +1,77 @@
+# ==============================================================================
+# formal.mk : bounded and inductive proofs of the control units
+# ==============================================================================
+
+FORMAL_BUILD   ?= $(BUILD)/formal
+FORMAL_PROOFS  ?= $(filter-out mutants,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby)))))
+FORMAL_KNOWN   := dv/formal/known_issues.txt
+SBY            ?= sby
+PYTHON         ?= python3
+FORMAL_RTL     := $(wildcard rtl/common/*.sv rtl/tx/*.sv rtl/rx/*.sv rtl/host/*.sv)
+
+.PHONY: formal formal-rtl formal-sva
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sva
+	@fail=0; for p in $(FORMAL_PROOFS); do \
+	  status=$$(cat $(FORMAL_BUILD)/$$p.status 2>/dev/null || echo MISSING); \
+	  known=$$(grep -s "^$$p " $(FORMAL_KNOWN) | head -n 1); \
+	  if [ "$$status" = PASS ]; then \
+	    echo "formal $$p: PASS"; \
+	    if [ -n "$$known" ]; then echo "  note: listed as a known issue but passes"; fi; \
+	  elif [ -n "$$known" ]; then \
+	    echo "formal $$p: $$status (known issue: $${known#* })"; \
+	  else \
+	    echo "formal $$p: $$status"; fail=1; \
+	  fi; \
+	done; \
+	status=$$(cat $(FORMAL_BUILD)/sva.status 2>/dev/null || echo MISSING); \
+	echo "formal sva reruns: $$status"; [ "$$status" = PASS ] || fail=1; \
+	exit $$fail
+
+# ------------------------------------------------------------------------------
+# The same properties as concurrent SVA, bound into unit tests
+# ------------------------------------------------------------------------------
+formal-sva:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/sva.status
+	@$(PYTHON) dv/scripts/run_tests.py -j $(or $(FORMAL_JOBS),2) --build $(FORMAL_BUILD)/sva \
+	  --lists dv/formal/sva/tests.yaml > $(FORMAL_BUILD)/sva.log 2>&1 \
+	  && echo PASS > $(FORMAL_BUILD)/sva.status || echo FAIL > $(FORMAL_BUILD)/sva.status
+	@tail -n 1 $(FORMAL_BUILD)/sva.log
+
+# ------------------------------------------------------------------------------
+# RTL without its concurrent assertions
+# ------------------------------------------------------------------------------
+# The prover reads only immediate assertions and single-expression properties,
+# so each module's assertion section (from its Assertions title to endmodule)
+# is cut from a copy. A cut line holding logic stops the build.
+formal-rtl:
+	@mkdir -p $(FORMAL_BUILD)/rtl
+	@set -e; for f in $(FORMAL_RTL); do \
+	  awk -v file=$$f ' \
+	    /^[ \t]*\/\/ Assertions[ \t]*$$/ { cut = 1 } \
+	    /^endmodule/ { cut = 0 } \
+	    cut && /(^|[^a-z_])(assign|always|always_ff|always_comb|logic)[^a-z_]/ { \
+	      print file ": logic in the assertion section: " $$0 > "/dev/stderr"; bad = 1 } \
+	    !cut { print } \
+	    END { exit bad }' $$f > $(FORMAL_BUILD)/rtl/$$(basename $$f); \
+	done
+
+# ------------------------------------------------------------------------------
+# One proof
+# ------------------------------------------------------------------------------
+# A proof that does not finish within its own time-out counts as failed.
+formal-%: formal-rtl FORCE
+	@rm -rf $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.status
+	@echo "formal $*"
+	@start=$$(date +%s); \
+	  (cd dv/formal/$* && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1; \
+	  rc=$$?; end=$$(date +%s); \
+	  status=$$(cat $(FORMAL_BUILD)/$*/status 2>/dev/null | awk '{ print $$1 }'); \
+	  [ $$rc -eq 0 ] && [ "$$status" = PASS ] || status=$${status:-ERROR}; \
+	  [ $$rc -eq 0 ] || [ "$$status" != PASS ] || status=ERROR; \
+	  echo "$$status" > $(FORMAL_BUILD)/$*.status; \
+	  echo "formal $*: $$status in $$((end - start)) s"; \
+	  if [ "$$status" != PASS ]; then grep -E 'Assert failed|summary: (failed|engine|counterexample)' $(FORMAL_BUILD)/$*.log | head -n 20; fi
+
+FORCE:

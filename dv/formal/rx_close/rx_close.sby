@@ -1,0 +1,19 @@
+# ==============================================================================
+# rx_close.sby : RX buffer closer bound, bounded
+# ==============================================================================
+
+[options]
+mode bmc
+depth 40
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL_CLOSE ../../rtl/mub_pkg.sv ../../rtl/mub_rx_pkg.sv mub_ram_1r1w.sv ../../rtl/mub_rx_buf.sv formal_rx_buf.sv --top formal_rx_buf
+prep -top formal_rx_buf
+
+[files]
+../common/mub_ram_1r1w.sv
+../rx_buf/formal_rx_buf.sv

@@ -1,0 +1,21 @@
+# ==============================================================================
+# tx_fifo.sby : packet FIFO order and ownership, bounded
+# ==============================================================================
+
+[options]
+mode bmc
+depth 12
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang ../../rtl/mub_pkg.sv mub_ram_1r1w.sv ../../rtl/mub_tx_fifo.sv formal_tx_fifo.sv --top formal_tx_fifo
+prep -top formal_tx_fifo
+memory_map
+opt -fast
+
+[files]
+../common/mub_ram_1r1w.sv
+formal_tx_fifo.sv
