@@ -183,7 +183,23 @@ def run_row(row, build):
         if compile_fail and _compile_error(work):
             return row["id"], "NOBUILD", "mutant does not build"
         return row["id"], "KILLED", row["test"]
-    return row["id"], "SURVIVED", row["test"]
+    return prove_equivalent(row, work)
+
+
+def prove_equivalent(row, work):
+    """A survivor with a proof script counts as equivalent when the proof passes
+    and the same script tells the row's control edit apart."""
+    proofs = ROOT / "dv" / "formal" / "mutants"
+    if not any((proofs / f"{row['id']}{ext}").exists() for ext in (".sby", ".eqy")):
+        return row["id"], "SURVIVED", row["test"]
+    for extra in ([], ["--control"]):
+        result = subprocess.run([sys.executable, str(proofs / "prove.py"), row["id"],
+                                 "--build", str(work / "proof")] + extra,
+                                cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            what = "control not told apart" if extra else "proof did not pass"
+            return row["id"], "SURVIVED", f"{row['test']} ({what})"
+    return row["id"], "EQUIVALENT", "proved by dv/formal/mutants"
 
 
 def _logs(work):
@@ -214,9 +230,13 @@ def cmd_run(args):
         for ident, status, why in pool.map(lambda r: run_row(r, build), selected):
             results[ident] = (status, why)
             print(f"{status:8s} {ident}  {why}", flush=True)
-    waived = set(ACTIVE.with_name("waived.txt").read_text().split()) \
-        if ACTIVE.with_name("waived.txt").exists() else set()
-    killed = sum(1 for s, _ in results.values() if s == "KILLED")
+    waiver_file = ACTIVE.with_name("waived.txt")
+    waived = {line.split()[0] for line in waiver_file.read_text().splitlines()
+              if line.strip()} if waiver_file.exists() else set()
+    if len(waived) > 2:
+        print("more than two waived rows")
+        return 1
+    killed = sum(1 for s, _ in results.values() if s in ("KILLED", "EQUIVALENT"))
     survived = [i for i, (s, _) in results.items() if s in ("SURVIVED", "TIMEOUT", "ERROR")]
     unwaived = [i for i in survived if i not in waived]
     print(f"{killed} passed, {len(unwaived)} failed")
