@@ -1,0 +1,122 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# target_runs.py : run lists of the target measurements
+# ==============================================================================
+"""Write the test list of one target measurement for run_tests.py.
+
+A timestamp measurement is RUNS runs of tb_targets with distinct seeds, each
+sending FRAMES frames and writing its own CSV. A BER measurement is one entry
+per mapping and Eb/N0 point, each with RUNS seeds of FRAMES frames. The list
+is written to the build folder and is not kept in dv/tests, so that CI does
+not run the full measurements.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import yaml
+
+GENERATOR = "python3 dv/scripts/gen_tx_vectors.py"
+MAPPING_RATES = {"qpsk": 3, "16qam": 4}
+
+
+def timestamp_list(args):
+    seeds = list(range(args.first_seed, args.first_seed + args.runs))
+    vector = (f"{GENERATOR} --rate 2 --mhr 0 --len 4 --nrep 16 --lane 0 "
+              f"--seed {args.first_seed} --out {{build}}/vec")
+    return [{
+        "name": args.name,
+        "filelist": "dv/tb/tb_targets.f",
+        "top": "tb_targets",
+        "seeds": seeds,
+        "pre": [vector],
+        "plusargs": [
+            "+test=timestamp",
+            "+vec_dir={build}",
+            "+vec=vec",
+            f"+frames={args.frames}",
+            f"+profile={args.profile}",
+            f"+snr_db={args.snr_db}",
+            "+csv={build}/ts.csv",
+            "+centre_csv={build}/ts_centre.csv",
+        ],
+        "timeout": args.timeout,
+    }]
+
+
+def parse_points(text):
+    """qpsk:11,11.5;16qam:15,15.5 as {mapping: [points]}."""
+    points = {}
+    for part in text.split(";"):
+        name, values = part.split(":")
+        if name not in MAPPING_RATES:
+            raise ValueError(f"unknown mapping {name}")
+        points[name] = [float(value) for value in values.split(",")]
+    return points
+
+
+def ber_list(args):
+    entries = []
+    for name, values in parse_points(args.points).items():
+        rate = MAPPING_RATES[name]
+        for index, ebn0 in enumerate(values):
+            vector_seed = args.first_seed + 100 * rate + index
+            seeds = [args.first_seed + 1000 * rate + 10 * index + run for run in range(args.runs)]
+            entries.append({
+                "name": f"{args.name}_{name}_{ebn0:.2f}".replace(".", "p"),
+                "filelist": "dv/tb/tb_targets.f",
+                "top": "tb_targets",
+                "seeds": seeds,
+                "pre": [f"{GENERATOR} --rate {rate} --mhr 0 --len {args.length} --nrep 16 "
+                        f"--lane 0 --seed {vector_seed} --out {{build}}/vec"],
+                "plusargs": [
+                    "+test=ber",
+                    "+vec_dir={build}",
+                    "+vec=vec",
+                    f"+frames={args.frames}",
+                    "+profile=three_tap",
+                    f"+ebn0_db={ebn0}",
+                    "+ppm_a=0",
+                    "+ppm_b=0",
+                    "+ber_csv={build}/ber.csv",
+                ],
+                "timeout": args.timeout,
+            })
+    return entries
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("kind", choices=("timestamp", "ber"))
+    parser.add_argument("--name", required=True, help="test name of the entries")
+    parser.add_argument("--out", type=Path, required=True, help="YAML file to write")
+    parser.add_argument("--runs", type=int, required=True, help="seeds per entry")
+    parser.add_argument("--frames", type=int, required=True, help="frames per run")
+    parser.add_argument("--first-seed", type=int, default=1001)
+    parser.add_argument("--profile", default="single", help="channel profile (timestamp)")
+    parser.add_argument("--snr-db", type=float, default=-15.0,
+                        help="per-sample SNR in dB (timestamp)")
+    parser.add_argument("--points", default="",
+                        help="Eb/N0 points (BER), as qpsk:11,11.5;16qam:15,15.5")
+    parser.add_argument("--len", type=int, default=500, dest="length",
+                        help="payload octets per frame (BER)")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per run")
+    args = parser.parse_args(argv)
+
+    if args.kind == "timestamp":
+        entries = timestamp_list(args)
+    else:
+        if not args.points:
+            parser.error("a BER list needs --points")
+        entries = ber_list(args)
+    args.out.parent.mkdir(parents=True, exist_ok=True)
+    args.out.write_text(yaml.safe_dump(entries, sort_keys=False))
+    print(f"{args.out}: {len(entries)} entries, "
+          f"{sum(len(entry['seeds']) for entry in entries)} runs of {args.frames} frames")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

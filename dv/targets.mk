@@ -1,0 +1,86 @@
+# ==============================================================================
+# targets.mk : timestamp and BER target measurements
+# ==============================================================================
+
+TARGET_BUILD     ?= $(BUILD)/targets
+TARGET_JOBS      ?= $(JOBS)
+TARGET_TIMEOUT   ?= 3600
+
+# Timestamp, single path: 300 frames as 30 runs of 10
+TS_RUNS          ?= 30
+TS_FRAMES        ?= 10
+
+# Timestamp, first path 6 dB below and 10 ns ahead of the strongest
+TS_MP_RUNS       ?= 30
+TS_MP_FRAMES     ?= 10
+
+# BER: RTL points from below its own crossing to above the float receiver's,
+# RUNS x FRAMES each
+BER_POINTS       ?= qpsk:7,8,9,10,11,11.5,12;16qam:11,12,13,14,15,15.5,16
+BER_RUNS         ?= 4
+BER_FRAMES       ?= 4
+BER_LEN          ?= 500
+
+RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeout $(TARGET_TIMEOUT)
+
+.PHONY: targets target-ts target-ts-multipath target-ber
+
+targets: target-ts target-ts-multipath target-ber
+
+# ------------------------------------------------------------------------------
+# Timestamp error
+# ------------------------------------------------------------------------------
+# The half-sample score takes the centre of the held DAC sample as the
+# reference. It is printed for comparison and decides nothing.
+define score_timestamps
+	cat $(1)/$(2)_s*/ts.csv > $(1)/ts.csv 2>/dev/null || true
+	cat $(1)/$(2)_s*/ts_centre.csv > $(1)/ts_centre.csv 2>/dev/null || true
+	@echo "half-sample reference, for comparison only:"
+	-@$(PYTHON) dv/scripts/ts_score.py --check $(3) $(1)/ts_centre.csv | grep -v '^PASS\|^FAIL'
+	@echo "target:"
+	$(PYTHON) dv/scripts/ts_score.py --check $(3) --frames $(4) $(1)/ts.csv
+endef
+
+target-ts:
+	rm -rf $(TARGET_BUILD)/ts
+	$(PYTHON) dv/scripts/target_runs.py timestamp --name target_ts --runs $(TS_RUNS) \
+	  --frames $(TS_FRAMES) --first-seed 1001 --profile single --snr-db -15 \
+	  --out $(TARGET_BUILD)/ts/runs.yaml
+	$(RUN_TESTS) --lists $(TARGET_BUILD)/ts/runs.yaml --build $(TARGET_BUILD)/ts; \
+	  echo $$? > $(TARGET_BUILD)/ts/runs.status
+	$(call score_timestamps,$(TARGET_BUILD)/ts,target_ts,rms,$(shell echo $$(($(TS_RUNS) * $(TS_FRAMES)))))
+	@test "$$(cat $(TARGET_BUILD)/ts/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
+
+target-ts-multipath:
+	rm -rf $(TARGET_BUILD)/ts_multipath
+	$(PYTHON) dv/scripts/target_runs.py timestamp --name target_ts_multipath --runs $(TS_MP_RUNS) \
+	  --frames $(TS_MP_FRAMES) --first-seed 2001 --profile first_path --snr-db -15 \
+	  --out $(TARGET_BUILD)/ts_multipath/runs.yaml
+	$(RUN_TESTS) --lists $(TARGET_BUILD)/ts_multipath/runs.yaml --build $(TARGET_BUILD)/ts_multipath; \
+	  echo $$? > $(TARGET_BUILD)/ts_multipath/runs.status
+	$(call score_timestamps,$(TARGET_BUILD)/ts_multipath,target_ts_multipath,p95,$(shell echo $$(($(TS_MP_RUNS) * $(TS_MP_FRAMES)))))
+	@test "$$(cat $(TARGET_BUILD)/ts_multipath/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
+
+# ------------------------------------------------------------------------------
+# Fixed-point BER against the floating-point receiver
+# ------------------------------------------------------------------------------
+target-ber:
+	rm -rf $(TARGET_BUILD)/ber
+	mkdir -p $(TARGET_BUILD)/ber
+	$(PYTHON) dv/scripts/ber_float.py --csv $(TARGET_BUILD)/ber/float.csv \
+	  > $(TARGET_BUILD)/ber/float.log || { cat $(TARGET_BUILD)/ber/float.log; exit 1; }
+	cat $(TARGET_BUILD)/ber/float.log
+	$(PYTHON) dv/scripts/target_runs.py ber --name target_ber --runs $(BER_RUNS) \
+	  --frames $(BER_FRAMES) --len $(BER_LEN) --first-seed 3001 --points '$(BER_POINTS)' \
+	  --out $(TARGET_BUILD)/ber/runs.yaml
+	$(RUN_TESTS) --lists $(TARGET_BUILD)/ber/runs.yaml --build $(TARGET_BUILD)/ber; \
+	  echo $$? > $(TARGET_BUILD)/ber/runs.status
+	@echo "float receiver with both samples of each chip, for comparison only:"
+	-$(PYTHON) dv/scripts/ber_float.py --chip-samples 2 --csv $(TARGET_BUILD)/ber/float2.csv \
+	  > $(TARGET_BUILD)/ber/float2.log
+	-$(PYTHON) dv/scripts/ber_compare.py --float $(TARGET_BUILD)/ber/float2.csv \
+	  $(TARGET_BUILD)/ber/target_ber_*/ber.csv | grep -v '^PASS\|^FAIL\|met:'
+	@echo "target:"
+	$(PYTHON) dv/scripts/ber_compare.py --float $(TARGET_BUILD)/ber/float.csv \
+	  $(TARGET_BUILD)/ber/target_ber_*/ber.csv
+	@test "$$(cat $(TARGET_BUILD)/ber/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }

@@ -1,0 +1,793 @@
+// =============================================================================
+// tb_targets.sv : timestamp and bit-error-rate target runs
+// =============================================================================
+
+module tb_targets;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import mub_tb_regs_pkg::*;
+  import mub_tb_pkg::*;
+
+  localparam int DEVICES = 2;
+  localparam real TIME_UNIT_PS = 15.65;
+  localparam real UNITS_PER_CLOCK = 192.0;
+  localparam real UNITS_PER_SAMPLE = 64.0;
+  localparam real TIME_MOD_REAL = 1099511627776.0;
+  localparam int BLOCK_SAMPLES = 4096;
+  localparam int RX_DRAIN_CLOCKS = 20000;
+
+  // trailer flags
+  localparam int FLAG_HCS_ERR = 0;
+  localparam int FLAG_HDR_INVALID = 2;
+  localparam int FLAG_ABORTED = 4;
+  localparam int FLAG_SHORT_EST = 5;
+  localparam int FLAG_TS_INVALID = 6;
+
+  // ===========================================================================
+  // Devices
+  // ===========================================================================
+  mub_tb_dev_if dev_a ();
+  mub_tb_dev_if dev_b ();
+
+  mub_top u_dut_a (
+      .i_clk      (dev_a.clk),
+      .i_rst_n    (dev_a.rst_n),
+      .i_psel     (dev_a.psel),
+      .i_penable  (dev_a.penable),
+      .i_pwrite   (dev_a.pwrite),
+      .i_paddr    (dev_a.paddr),
+      .i_pwdata   (dev_a.pwdata),
+      .i_pstrb    (dev_a.pstrb),
+      .i_pprot    (dev_a.pprot),
+      .o_prdata   (dev_a.prdata),
+      .o_pready   (dev_a.pready),
+      .o_pslverr  (dev_a.pslverr),
+      .o_irq      (dev_a.irq),
+      .i_tx_tvalid(dev_a.tx_tvalid),
+      .o_tx_tready(dev_a.tx_tready),
+      .i_tx_tdata (dev_a.tx_tdata),
+      .i_tx_tkeep (dev_a.tx_tkeep),
+      .i_tx_tlast (dev_a.tx_tlast),
+      .o_rx_tvalid(dev_a.rx_tvalid),
+      .i_rx_tready(dev_a.rx_tready),
+      .o_rx_tdata (dev_a.rx_tdata),
+      .o_rx_tkeep (dev_a.rx_tkeep),
+      .o_rx_tlast (dev_a.rx_tlast),
+      .o_rx_tuser (dev_a.rx_tuser),
+      .i_adc_re   (dev_a.adc_re),
+      .i_adc_im   (dev_a.adc_im),
+      .o_dac_valid(dev_a.dac_valid),
+      .o_dac_re   (dev_a.dac_re),
+      .o_dac_im   (dev_a.dac_im),
+      .o_gain     (dev_a.gain),
+      .o_ant_sel  (dev_a.ant_sel),
+      .o_rf_tx_en (dev_a.rf_tx_en),
+      .o_rf_rx_en (dev_a.rf_rx_en)
+  );
+
+  mub_top u_dut_b (
+      .i_clk      (dev_b.clk),
+      .i_rst_n    (dev_b.rst_n),
+      .i_psel     (dev_b.psel),
+      .i_penable  (dev_b.penable),
+      .i_pwrite   (dev_b.pwrite),
+      .i_paddr    (dev_b.paddr),
+      .i_pwdata   (dev_b.pwdata),
+      .i_pstrb    (dev_b.pstrb),
+      .i_pprot    (dev_b.pprot),
+      .o_prdata   (dev_b.prdata),
+      .o_pready   (dev_b.pready),
+      .o_pslverr  (dev_b.pslverr),
+      .o_irq      (dev_b.irq),
+      .i_tx_tvalid(dev_b.tx_tvalid),
+      .o_tx_tready(dev_b.tx_tready),
+      .i_tx_tdata (dev_b.tx_tdata),
+      .i_tx_tkeep (dev_b.tx_tkeep),
+      .i_tx_tlast (dev_b.tx_tlast),
+      .o_rx_tvalid(dev_b.rx_tvalid),
+      .i_rx_tready(dev_b.rx_tready),
+      .o_rx_tdata (dev_b.rx_tdata),
+      .o_rx_tkeep (dev_b.rx_tkeep),
+      .o_rx_tlast (dev_b.rx_tlast),
+      .o_rx_tuser (dev_b.rx_tuser),
+      .i_adc_re   (dev_b.adc_re),
+      .i_adc_im   (dev_b.adc_im),
+      .o_dac_valid(dev_b.dac_valid),
+      .o_dac_re   (dev_b.dac_re),
+      .o_dac_im   (dev_b.dac_im),
+      .o_gain     (dev_b.gain),
+      .o_ant_sel  (dev_b.ant_sel),
+      .o_rf_tx_en (dev_b.rf_tx_en),
+      .o_rf_rx_en (dev_b.rf_rx_en)
+  );
+
+  // ===========================================================================
+  // Settings from plusargs
+  // ===========================================================================
+  longint unsigned seed;
+  string           test_name;
+  string           vec_dir;
+  string           vec_name;
+  string           profile;
+  string           csv_path;
+  string           centre_csv_path;
+  string           ber_csv_path;
+  int              frames;
+  real             ppm_a;
+  real             ppm_b;
+  real             clock_phase;
+  real             carrier_ratio;
+  real             snr_db;
+  real             ebn0_db;
+  real             rms_limit_ps;
+  real             p95_limit_ps;
+  real             ber_limit;
+  longint          max_cycles;
+
+  // Offsets not given are drawn from the seed, up to 20 ppm either way.
+  initial begin
+    mub_tb_rng draw;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    draw = new(seed ^ 64'h5445_5354_5441_5247);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("vec_dir=%s", vec_dir)) vec_dir = ".";
+    if (!$value$plusargs("vec=%s", vec_name)) vec_name = "";
+    if (!$value$plusargs("profile=%s", profile)) profile = "single";
+    if (!$value$plusargs("csv=%s", csv_path)) csv_path = "";
+    if (!$value$plusargs("centre_csv=%s", centre_csv_path)) centre_csv_path = "";
+    if (!$value$plusargs("ber_csv=%s", ber_csv_path)) ber_csv_path = "";
+    if (!$value$plusargs("frames=%d", frames)) frames = 1;
+    if (!$value$plusargs("ppm_a=%f", ppm_a)) ppm_a = -20.0 + 40.0 * draw.uniform();
+    if (!$value$plusargs("ppm_b=%f", ppm_b)) ppm_b = -20.0 + 40.0 * draw.uniform();
+    clock_phase = draw.uniform();
+    if (!$value$plusargs("carrier_ratio=%f", carrier_ratio)) carrier_ratio = 8.0;
+    if (!$value$plusargs("snr_db=%f", snr_db)) snr_db = -15.0;
+    if (!$value$plusargs("ebn0_db=%f", ebn0_db)) ebn0_db = 10.0;
+    if (!$value$plusargs("rms_limit_ps=%f", rms_limit_ps)) rms_limit_ps = -1.0;
+    if (!$value$plusargs("p95_limit_ps=%f", p95_limit_ps)) p95_limit_ps = -1.0;
+    if (!$value$plusargs("ber_limit=%f", ber_limit)) ber_limit = -1.0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+  end
+
+  // ===========================================================================
+  // Clocks
+  // ===========================================================================
+  function automatic real period_for(real ppm);
+    return CLOCK_PERIOD_NS / (1.0 + ppm * 1.0e-6);
+  endfunction
+
+  initial begin
+    #0;
+    dev_a.clk_period = period_for(ppm_a);
+    dev_b.clk_period = period_for(ppm_b);
+    dev_a.clk_t0     = 5.0;
+    dev_b.clk_t0     = 5.0 + 2.0 * CLOCK_PERIOD_NS * clock_phase;
+  end
+
+  task automatic run_clock(virtual mub_tb_dev_if vif);
+    real             next;
+    longint unsigned n;
+    vif.clk = 1'b0;
+    n       = 0;
+    #1;
+    forever begin
+      next = vif.edge_time(n);
+      if (next > $realtime) #(next - $realtime);
+      vif.cycle = n;
+      vif.clk   = 1'b1;
+      next      = next + vif.clk_period / 2.0;
+      if (next > $realtime) #(next - $realtime);
+      vif.clk = 1'b0;
+      n++;
+    end
+  endtask
+
+  initial run_clock(dev_a);
+  initial run_clock(dev_b);
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // Only the path from A to B carries a signal. A listens to nothing.
+  mub_tb_rng            rng;
+  mub_tb_rng            chan_rng;
+  mub_tb_apb            apb            [DEVICES];
+  mub_tb_axis_src       src            [DEVICES];
+  mub_tb_axis_sink      sink           [DEVICES];
+  mub_tb_dac_mon        mon            [DEVICES];
+  mub_tb_mac            mac            [DEVICES];
+  mub_tb_rx_front       front          [DEVICES];
+  mub_tb_channel        channel;
+  virtual mub_tb_dev_if vifs           [DEVICES];
+  real                  first_delay_ns;
+
+  function automatic void build_env();
+    rng = new(seed);
+    for (int d = 0; d < DEVICES; d++) begin
+      string     name;
+      mub_tb_rng stream_rng[3];
+      name          = d == 0 ? "A" : "B";
+      stream_rng[0] = new(rng.next());
+      stream_rng[1] = new(rng.next());
+      stream_rng[2] = new(rng.next());
+      apb[d]        = new(name, vifs[d], stream_rng[0]);
+      src[d]        = new(name, vifs[d], stream_rng[1]);
+      sink[d]       = new(name, vifs[d], stream_rng[2]);
+      mon[d]        = new(name, vifs[d]);
+      mac[d]        = new(name, vifs[d], apb[d]);
+    end
+    chan_rng = new(rng.next());
+    channel  = new(mon[0], dev_a.clk_t0, dev_a.clk_period, chan_rng);
+    front[0] = new("A", vifs[0], null);
+    front[1] = new("B", vifs[1], channel);
+  endfunction
+
+  // A fresh delay and fresh phases for every frame. The first path lies
+  // uniformly in 20 to 30 ns, so its sub-sample part is uniform.
+  function automatic void draw_channel();
+    real three_tap_db[3];
+    real three_tap_samples[3];
+    three_tap_db      = '{0.0, -3.0, -6.0};
+    three_tap_samples = '{0.0, 3.0, 8.0};
+    first_delay_ns    = 20.0 + 10.0 * chan_rng.uniform();
+    channel.clear_taps();
+    case (profile)
+      "first_path": begin
+        channel.add_tap(first_delay_ns, 0.5, 2.0 * PI * chan_rng.uniform());
+        channel.add_tap(first_delay_ns + 10.0, 1.0, 2.0 * PI * chan_rng.uniform());
+        channel.normalise();
+      end
+      "three_tap": begin
+        foreach (three_tap_db[i])
+        channel.add_tap(first_delay_ns + three_tap_samples[i] * SAMPLE_PERIOD_NS, $pow(
+                        10.0, three_tap_db[i] / 20.0), 2.0 * PI * chan_rng.uniform());
+        channel.normalise();
+      end
+      "single": channel.add_tap(first_delay_ns, 1.0, 2.0 * PI * chan_rng.uniform());
+      default: begin
+        $display("TEST FAILED");
+        $fatal(1, "unknown channel profile '%s'", profile);
+      end
+    endcase
+    channel.set_offsets(carrier_ratio * 0.9984, ppm_a, ppm_b);
+  endfunction
+
+  task automatic wait_clock(int d);
+    if (d == 0) @(posedge dev_a.clk);
+    else @(posedge dev_b.clk);
+  endtask
+
+  // ===========================================================================
+  // Checkers
+  // ===========================================================================
+  mub_tb_rx_pkt rx_done_b[$];
+
+  // packet format of every packet from B
+  task automatic rx_checker();
+    mub_tb_rx_pkt pkt;
+    forever begin
+      wait_clock(1);
+      while (sink[1].packets.size() > 0) begin
+        pkt = sink[1].packets.pop_front();
+        if (!pkt.keep_ok) fail("B RX packet: TKEEP or TUSER pattern breaks the packet format");
+        if (pkt.tuser != (pkt.flags() != 0))
+          fail($sformatf("B RX packet: TUSER %0b with flags %h", pkt.tuser, pkt.flags()));
+        if (pkt.trailer[1][31:20] != 0 || pkt.trailer[2][31:29] != 0 || pkt.trailer[3][15:14] != 0)
+          fail("B RX packet: unlisted trailer bits set");
+        rx_done_b.push_back(pkt);
+      end
+    end
+  endtask
+
+  task automatic frame_end_watch();
+    int seen;
+    seen = 0;
+    forever begin
+      wait_clock(0);
+      if (mon[0].frame_count != seen) begin
+        seen = mon[0].frame_count;
+        mac[0].frame_ended();
+      end
+    end
+  endtask
+
+  task automatic watchdog();
+    forever begin
+      @(posedge dev_a.clk);
+      if (max_cycles > 0 && dev_a.cycle > max_cycles) begin
+        fail($sformatf("watchdog: %0d clocks passed", max_cycles));
+        $display("TEST FAILED");
+        $fatal(1, "watchdog");
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Common steps
+  // ===========================================================================
+  task automatic init_ports(int d);
+    virtual mub_tb_dev_if vif;
+    vif           = vifs[d];
+    vif.rst_n     = 1'b0;
+    vif.psel      = 1'b0;
+    vif.penable   = 1'b0;
+    vif.pwrite    = 1'b0;
+    vif.paddr     = '0;
+    vif.pwdata    = '0;
+    vif.pstrb     = '0;
+    vif.pprot     = '0;
+    vif.tx_tvalid = 1'b0;
+    vif.tx_tdata  = '0;
+    vif.tx_tkeep  = '0;
+    vif.tx_tlast  = 1'b0;
+    vif.rx_tready = 1'b0;
+    vif.adc_re    = '0;
+    vif.adc_im    = '0;
+  endtask
+
+  task automatic reset_device(int d, int clocks);
+    set_reset(d, 1'b0);
+    repeat (clocks) wait_clock(d);
+    set_reset(d, 1'b1);
+    wait_clock(d);
+    mac[d].reset_model();
+  endtask
+
+  // A non-blocking write through the interface array fails in Verilator 5.052
+  task automatic set_reset(int d, logic value);
+    if (d == 0) dev_a.rst_n <= value;
+    else dev_b.rst_n <= value;
+  endtask
+
+  function automatic int bits_per_block(int rate);
+    case (rate)
+      0:       return 24;
+      1:       return 48;
+      2:       return 96;
+      3:       return 192;
+      4:       return 384;
+      default: return 576;
+    endcase
+  endfunction
+
+  function automatic int header_blocks(int mhr_len);
+    return 1 + (8 * mhr_len + 16 + 23) / 24;
+  endfunction
+
+  function automatic string mapping_name(int rate);
+    case (rate)
+      3:       return "qpsk";
+      4:       return "16qam";
+      5:       return "64qam";
+      default: return "bpsk";
+    endcase
+  endfunction
+
+  function automatic int popcount8(byte unsigned value);
+    int count;
+    count = 0;
+    for (int b = 0; b < 8; b++) count += value[b];
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Device time of B
+  // ===========================================================================
+  // A process woken by edge n reads the device time of the clock that
+  // started at edge n - 1. B's time is linear in real time between loads and
+  // resets, so one edge and its time fix it.
+  longint b_ref_edge;
+  longint b_ref_time;
+
+  task automatic mark_b_time();
+    logic [31:0] time_lo;
+    wait_clock(1);
+    b_ref_edge = longint'(dev_b.cycle) - 1;
+    b_ref_time = longint'(dev_b.dev_time);
+    apb[1].read(REG_TIME_LO, time_lo);
+    if (time_lo !== apb[1].access_time[31:0])
+      fail($sformatf("B: TIME_LO %h, testbench time %h", time_lo, apb[1].access_time[31:0]));
+  endtask
+
+  function automatic real b_time_at(real t);
+    return real'(b_ref_time) +
+        UNITS_PER_CLOCK * (t - dev_b.edge_time(b_ref_edge)) / dev_b.clk_period;
+  endfunction
+
+  // real instant at which sample n of a DAC frame of A starts to be held
+  function automatic real a_sample_instant(mub_tb_dac_frame frame, int n);
+    longint index;
+    index = 3 * (longint'(frame.start_cycle) - 1) + longint'(frame.first_lane) + longint'(n);
+    return dev_a.clk_t0 + real'(index) * dev_a.clk_period / 3.0;
+  endfunction
+
+  // ===========================================================================
+  // One frame from A to B
+  // ===========================================================================
+  // B is reset before every frame. Receive state carried from one frame to
+  // the next loses or flags later frames, and these runs measure timing and
+  // errors of single frames.
+  task automatic prepare_receiver(mub_tb_tx_vec vec);
+    reset_device(1, 8);
+    mac[1].shadow.rate           = vec.rate;
+    mac[1].shadow.mhr_len        = vec.mhr_len;
+    mac[1].shadow.n_rep          = vec.n_rep;
+    mac[1].shadow.rx_continuous  = 1'b0;
+    mac[1].shadow.antenna        = rng.range(0, 1);
+    mac[1].shadow.ant_delay[0]   = 16'(rng.next());
+    mac[1].shadow.ant_delay[1]   = 16'(rng.next());
+    mac[1].shadow.carrier_halves = int'(carrier_ratio * 2.0);
+    mac[1].write_shadow();
+    mac[1].commit();
+  endtask
+
+  // Send the vector's packet from A with B listening. Returns B's packet,
+  // or null, and A's DAC frame.
+  task automatic send_frame(int index, mub_tb_tx_vec vec, output mub_tb_dac_frame frame,
+                            output mub_tb_rx_pkt pkt);
+    int wait_clocks;
+    pkt = null;
+    src[0].send_vec(vec);
+    mark_b_time();
+    mac[1].rx_start();
+    mac[0].tx_start(vec.mhr_len + vec.payload_len);
+    mon[0].wait_frame(vec.samples / 3 + 3000, frame);
+    if (!compare_dac("A", frame, vec)) return;
+    mac[0].check_tx_status(frame, vec.sfd_offset);
+
+    wait_clocks = 0;
+    while (rx_done_b.size() == 0 && wait_clocks < RX_DRAIN_CLOCKS) begin
+      wait_clock(1);
+      wait_clocks++;
+    end
+    if (rx_done_b.size() == 0) begin
+      logic [31:0] status, counts;
+      apb[1].read(REG_STATUS, status);
+      apb[1].read(REG_RX_COUNTS, counts);
+      fail($sformatf(
+           "frame %0d: no packet from B (state %0d, RX counts %h)", index, status[2:0], counts));
+      return;
+    end
+    pkt = rx_done_b.pop_front();
+    if (pkt.generation() != mac[1].generation)
+      fail($sformatf(
+           "frame %0d: trailer generation %0d, receiver bank %0d",
+           index,
+           pkt.generation(),
+           mac[1].generation
+           ));
+    if (pkt.antenna() != mac[1].active.antenna)
+      fail($sformatf(
+           "frame %0d: trailer antenna %0d, bank %0d", index, pkt.antenna(), mac[1].active.antenna
+           ));
+    if (pkt.flags() [FLAG_ABORTED]) fail($sformatf("frame %0d: ABORTED flag", index));
+    if (pkt.flags() [FLAG_SHORT_EST]) fail($sformatf("frame %0d: SHORT_EST flag", index));
+  endtask
+
+  // ===========================================================================
+  // Signal power at the receiver
+  // ===========================================================================
+  // Mean noiseless power per sample at B's ADC input over one section of
+  // the frame, from the vector's samples through the drawn taps and pulse.
+  function automatic real section_power(mub_tb_tx_vec vec, int start);
+    mub_tb_dac_mon fake;
+    mub_tb_channel path;
+    int skip, count, used;
+    real sum, re, im, offset, ts;
+    skip  = vec.dac_re.size() - vec.samples;
+    count = vec.samples - start;
+    if (count > 16000) count = 16000;
+    fake = new("power", dev_a);
+    for (int i = 0; i < count; i++) begin
+      fake.ring_re[i] = real'(vec.dac_re[skip+start+i]);
+      fake.ring_im[i] = real'(vec.dac_im[skip+start+i]);
+    end
+    fake.samples_seen = longint'(count);
+    fake.last_active  = longint'(count) - 1;
+    path              = new(fake, 0.0, dev_a.clk_period, chan_rng);
+    path.tap_delay    = channel.tap_delay;
+    path.tap_re       = channel.tap_re;
+    path.tap_im       = channel.tap_im;
+    ts                = dev_a.clk_period / 3.0;
+    offset            = chan_rng.uniform();
+    sum               = 0.0;
+    used              = 0;
+    for (int i = 16; i < count - 16; i++) begin
+      path.sample_at(first_delay_ns + (real'(i) + offset) * ts, re, im);
+      sum += re * re + im * im;
+      used++;
+    end
+    return sum / real'(used);
+  endfunction
+
+  // ===========================================================================
+  // Timestamp test
+  // ===========================================================================
+  // The true time is the instant at which the SFD reference sample starts
+  // at A's DAC port, plus the first path's delay, in B's device time, less
+  // the antenna delay of B's port. The second file adds half a sample, the
+  // centre of the held DAC sample, for comparison. The per-sample SNR is
+  // taken against the noiseless received power of the preamble, which the
+  // analog pulse leaves about 1.5 dB below the DAC's power of 100.
+  task automatic test_timestamp();
+    mub_tb_tx_vec vec;
+    int           fd;
+    int           centre_fd;
+    real          errors_ps [$];
+    real sum, sum_sq, sorted[$];
+    int rank;
+
+    vec = load_vec(vec_name);
+    fd = open_csv(csv_path);
+    centre_fd = open_csv(centre_csv_path);
+    configure_a(vec);
+    note($sformatf(
+         "timestamp run: %0d frames, profile %s, %.1f dB per sample, A %.3f ppm, B %.3f ppm",
+         frames,
+         profile,
+         snr_db,
+         ppm_a,
+         ppm_b
+         ));
+
+    for (int f = 0; f < frames; f++) begin
+      mub_tb_dac_frame frame;
+      mub_tb_rx_pkt    pkt;
+      logic [31:0] ts_lo, ts_hi;
+      logic [39:0] reported;
+      real truth, error_units, power;
+      int port;
+
+      prepare_receiver(vec);
+      draw_channel();
+      power               = section_power(vec, 0);
+      channel.noise_on    = 1'b1;
+      channel.noise_sigma = $sqrt(power / $pow(10.0, snr_db / 10.0) / 2.0);
+      send_frame(f, vec, frame, pkt);
+      if (pkt == null) continue;
+
+      port = mac[1].active.antenna;
+      reported = pkt.timestamp();
+      truth = b_time_at(a_sample_instant(frame, vec.sfd_offset) + first_delay_ns) -
+          real'(mac[1].active.ant_delay[port]);
+      if (truth < 0.0) truth += TIME_MOD_REAL;
+
+      // register copy of the last timestamp
+      apb[1].read(REG_RX_TS_LO, ts_lo);
+      apb[1].read(REG_RX_TS_HI, ts_hi);
+      if ({ts_hi[7:0], ts_lo} !== reported || ts_hi[8] !== pkt.flags()[FLAG_TS_INVALID]
+          || ts_hi[31:16] !== pkt.trailer[3][31:16])
+        fail(
+            $sformatf(
+            "frame %0d: RX_TS %h %h, trailer %h %h", f, ts_hi, ts_lo, pkt.trailer[1], pkt.trailer[0]
+            ));
+
+      if (pkt.flags() [FLAG_TS_INVALID]) begin
+        fail($sformatf("frame %0d: TS_INVALID flag, no timestamp", f));
+        continue;
+      end
+      error_units = real'(time_diff(reported, 40'(longint'($floor(truth))))) -
+          (truth - $floor(truth));
+      errors_ps.push_back(error_units * TIME_UNIT_PS);
+      note($sformatf(
+           "frame %0d: first path %.4f ns, preamble power %.2f, port %0d, flags %h, true %.2f, reported %0d, error %.1f ps",
+           f,
+           first_delay_ns,
+           power,
+           port,
+           pkt.flags(),
+           truth,
+           reported,
+           error_units * TIME_UNIT_PS
+           ));
+      if (fd != 0) $fwrite(fd, "%.4f,%0d\n", truth, reported);
+      if (centre_fd != 0)
+        $fwrite(centre_fd, "%.4f,%0d\n", truth + UNITS_PER_SAMPLE / 2.0, reported);
+    end
+    if (fd != 0) $fclose(fd);
+    if (centre_fd != 0) $fclose(centre_fd);
+
+    if (errors_ps.size() == 0) begin
+      fail("no timestamp measured");
+      return;
+    end
+    sum    = 0.0;
+    sum_sq = 0.0;
+    foreach (errors_ps[i]) begin
+      sum += errors_ps[i];
+      sum_sq += errors_ps[i] * errors_ps[i];
+      sorted.push_back(errors_ps[i] < 0.0 ? -errors_ps[i] : errors_ps[i]);
+    end
+    sorted.sort();
+    rank = (95 * sorted.size() + 99) / 100;
+    note($sformatf(
+         "timestamps: %0d frames, mean %.1f ps, rms %.1f ps, p95 %.1f ps",
+         errors_ps.size(),
+         sum / errors_ps.size(),
+         $sqrt(
+             sum_sq / errors_ps.size()
+         ),
+         sorted[rank-1]
+         ));
+    if (rms_limit_ps > 0.0 && $sqrt(sum_sq / errors_ps.size()) > rms_limit_ps)
+      fail($sformatf(
+           "timestamp RMS %.1f ps over %.1f ps", $sqrt(sum_sq / errors_ps.size()), rms_limit_ps));
+    if (p95_limit_ps > 0.0 && sorted[rank-1] > p95_limit_ps)
+      fail($sformatf("timestamp p95 %.1f ps over %.1f ps", sorted[rank-1], p95_limit_ps));
+  endtask
+
+  // ===========================================================================
+  // Bit-error-rate test
+  // ===========================================================================
+  task automatic test_ber();
+    mub_tb_tx_vec vec;
+    byte unsigned payload[$];
+    longint bits, errors;
+    int header_failures;
+    int fd;
+
+    vec = load_vec(vec_name);
+    vec.payload(payload);
+    configure_a(vec);
+    bits            = 0;
+    errors          = 0;
+    header_failures = 0;
+    note($sformatf(
+         "BER run: %0d frames, %s, Eb/N0 %.2f dB, %0d payload octets",
+         frames,
+         mapping_name(
+             vec.rate
+         ),
+         ebn0_db,
+         payload.size()
+         ));
+
+    for (int f = 0; f < frames; f++) begin
+      mub_tb_dac_frame frame;
+      mub_tb_rx_pkt    pkt;
+      real power, noise_var;
+      int frame_errors;
+
+      prepare_receiver(vec);
+      draw_channel();
+      power = section_power(vec, vec.sfd_offset + BLOCK_SAMPLES * header_blocks(vec.mhr_len));
+      noise_var = power * real'(BLOCK_SAMPLES) / real'(bits_per_block(vec.rate)) /
+          $pow(10.0, ebn0_db / 10.0);
+      channel.noise_on = 1'b1;
+      channel.noise_sigma = $sqrt(noise_var / 2.0);
+      send_frame(f, vec, frame, pkt);
+
+      // undelivered payload bits count as errors
+      frame_errors = 0;
+      if (pkt == null || pkt.flags() [FLAG_HCS_ERR] || pkt.flags() [FLAG_HDR_INVALID]) begin
+        frame_errors = 8 * payload.size();
+        header_failures++;
+        if (pkt != null) fail($sformatf("frame %0d: header lost, flags %h", f, pkt.flags()));
+      end else begin
+        for (int k = 0; k < payload.size(); k++) begin
+          if (vec.mhr_len + k < pkt.octets.size())
+            frame_errors += popcount8(pkt.octets[vec.mhr_len+k] ^ payload[k]);
+          else frame_errors += 8;
+        end
+      end
+      bits += 8 * payload.size();
+      errors += longint'(frame_errors);
+      note($sformatf(
+           "frame %0d: payload power %.2f, noise variance %.2f, flags %h, %0d bit errors",
+           f,
+           power,
+           noise_var,
+           pkt == null ? 16'hFFFF : pkt.flags(),
+           frame_errors
+           ));
+    end
+
+    note($sformatf(
+         "BER %s at %.2f dB: %0d errors in %0d bits (%.3e), %0d header failures",
+         mapping_name(
+             vec.rate
+         ),
+         ebn0_db,
+         errors,
+         bits,
+         real'(errors) / real'(bits),
+         header_failures
+         ));
+    fd = open_csv(ber_csv_path);
+    if (fd != 0) begin
+      $fwrite(fd, "%s,%.2f,%0d,%0d,%0d,%0d\n", mapping_name(vec.rate), ebn0_db, bits, errors,
+              frames, header_failures);
+      $fclose(fd);
+    end
+    if (ber_limit > 0.0 && real'(errors) / real'(bits) > ber_limit)
+      fail($sformatf("BER %.3e over %.1e", real'(errors) / real'(bits), ber_limit));
+  endtask
+
+  // ===========================================================================
+  // Helpers of both tests
+  // ===========================================================================
+  function automatic mub_tb_tx_vec load_vec(string name);
+    mub_tb_tx_vec vec;
+    if (name == "") begin
+      $display("TEST FAILED");
+      $fatal(1, "no vector set given (+vec=)");
+    end
+    vec = new({vec_dir, "/", name});
+    if (!vec.load()) begin
+      $display("TEST FAILED");
+      $fatal(1, "vector set %s unreadable", name);
+    end
+    if (max_cycles == 0)
+      max_cycles = longint'(frames) * (longint'(vec.samples) / 3 + 40000) + 100000;
+    return vec;
+  endfunction
+
+  function automatic int open_csv(string path);
+    int fd;
+    if (path == "") return 0;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      $display("TEST FAILED");
+      $fatal(1, "cannot write %s", path);
+    end
+    return fd;
+  endfunction
+
+  task automatic configure_a(mub_tb_tx_vec vec);
+    mac[0].shadow.rate           = vec.rate;
+    mac[0].shadow.mhr_len        = vec.mhr_len;
+    mac[0].shadow.n_rep          = vec.n_rep;
+    mac[0].shadow.carrier_halves = int'(carrier_ratio * 2.0);
+    mac[0].write_shadow();
+    mac[0].commit();
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+  initial begin
+    vifs[0] = dev_a;
+    vifs[1] = dev_b;
+    init_ports(0);
+    init_ports(1);
+    #2;
+    build_env();
+    fork
+      mon[0].run();
+      mon[1].run();
+      sink[0].run();
+      sink[1].run();
+      front[0].run();
+      front[1].run();
+      frame_end_watch();
+      rx_checker();
+      watchdog();
+    join_none
+
+    reset_device(0, 8);
+    fork
+      reset_device(1, 8);
+    join_none
+    repeat (20) @(posedge dev_a.clk);
+    note($sformatf("test %s, seed %0d", test_name, seed));
+
+    case (test_name)
+      "timestamp": test_timestamp();
+      "ber":       test_ber();
+      default:     fail($sformatf("unknown test '%s'", test_name));
+    endcase
+
+    repeat (200) @(posedge dev_a.clk);
+    if (mac[0].expected.size() != 0)
+      fail($sformatf("%0d TX commands without a status record", mac[0].expected.size()));
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", error_count);
+    end
+  end
+
+endmodule
