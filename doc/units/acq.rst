@@ -76,12 +76,35 @@ threshold relative to that mean in unsigned 8.8 format. The testbench uses
 2,048 (8 times the noise mean), which a single path at -15 dB per sample
 exceeds by about a factor of two at its peak.
 
-The first detected sample opens a candidate. The largest metric of that
-clock and the next two clocks is the detection, at index P_det. The
-detection is confirmed when a sample within two of P_det + 2,048 is
-detected as well, and the largest such sample is the acquired peak. Without
-it the search resumes at once. Detection starts 684 clocks after a restart,
-when the delayed half correlations have refilled as well.
+The first detected sample opens a candidate window of 670 clocks (2,010
+samples). The largest detected metric in the window is the detection, at
+index P_det. A detected sample over four times the largest so far starts
+the window again, and so does such a sample while the confirmation is
+still pending, which drops the candidate. A noise crossing just ahead of
+a strong preamble then cannot leave a weak candidate that a sidelobe of
+the next pair would confirm. The detection is confirmed when a sample within two of
+P_det + 2,048 is detected as well, and the largest such sample is the
+acquired peak. Without it the search resumes at once. Detection starts
+684 clocks after a restart, when the delayed half correlations have
+refilled as well.
+
+The window is needed because m[n] is not a delta. The aperiodic
+autocorrelations of a and b and their cross terms at the segment edges
+leave sidelobes up to about 1/64 of the peak, which is the level of the
+default threshold for a strong preamble. At a carrier offset of 319.5 kHz
+the a correlator also answers the b segment with about a third of the
+peak, because a and b share their first half and the two halves are then
+59 degrees apart. Sidelobes repeat every pair, so they pass confirmation
+too. Over the window the a peak wins. The window stops 38 samples short of
+a pair so that the confirmation capture, which starts at P_det + 2,045, is
+still ahead of the stream when the window closes. A first crossing that
+falls within 38 samples after an a peak therefore still leaves the window
+without that peak, which can happen only when the search starts inside a
+strong preamble.
+
+Compared with taking the first crossing at once, the window delays the
+confirmation by up to one pair, so acquisition is confirmed one pair later
+when the first crossing comes after the a peak of its pair.
 
 4 Pair tracking
 ===============
@@ -206,12 +229,17 @@ no SFD by pair_num N_rep + 8                           sfd_timeout, tl.abort
 coarse offset beyond 560 kHz                           sfd_timeout, tl.abort
 lock lost for three pairs in a row                     sfd_timeout, tl.abort
 rx_cmd.abort                                           tl.abort before the SFD
-rx_cmd.restart while searching                         none
+rx_cmd.restart while searching (see below)             none
 release_fe                                             released
 =====================================================  ==========================
 
 A detection that is not confirmed returns to the search without a
 restart. Clearing rx_cmd.arm stops a search but not a frame in progress.
+An acquisition confirmed in the clock of rx_cmd.restart wins, as the
+interface specification, section 5.4, requires. The frame's N_rep (for the
+SFD time-out) and carrier ratio (for the drift rate) are taken from i_cfg
+in the clock of tl.frame_start, like the other receive units, so a commit
+applied in the clock before gives the frame the new bank throughout.
 
 9 Limits
 ========

@@ -46,16 +46,35 @@ reset.
 
 A finger at bin b follows a path b - 256 samples after the tracked path,
 whose header starts at tl.sfd_idx. Each finger keeps one sample per chip,
-the second sample of the chip. The estimate places a path's first chip
-sample at its bin, so the second sample lies inside the chip for any
-fractional delay below one sample and for a timing error of up to half a
-sample either way.
+the sample at lag b - 256 from the tracked path's chip start, which is the
+lag at which the estimate measured the finger's tap. The weight and the
+sample therefore always belong together. A chip lasts two samples, so a
+path with an integer delay shows two equal taps on adjacent bins (256 and
+257 for the tracked path), and the two fingers on them take the first and
+the second sample of each chip. Both carry signal and add coherently.
+
+Note that a finger must not take the sample one lag later than its bin.
+With the two equal taps of a single path, the finger on the later bin
+would then read the next chip, which the Hadamard codes make orthogonal,
+and would add only noise at full weight, about 3 dB of loss.
 
 The finger holds the position of its next chip sample relative to lane 0
 of the delayed word. It counts down by three each clock until its first
 chip, then takes one or two chips per clock (the average is 1.5) and stays
 within 0 to 2. A skip moves the next chip three samples on instead of two,
 and a repeat one sample. All fingers apply a slip in the same clock.
+
+The reference for bin 0 is taken from tl.sfd_idx. That index is the floor
+of the tracked peak position, while the estimate's bins sit on the integer
+grid of the tracked peak at the estimate's first pair. For a path on a
+whole sample the position hovers at the boundary, and its floor can flip
+by one between the two, which puts every finger one sample off. The unit
+therefore latches tl.peak_frac at the estimate's first pair (or at
+tl.frame_start) and compares it with tl.peak_frac at tl.sfd. When the
+fractional part has moved by more than 31/64 up, or by more than 32/64
+down, the reference moves one sample the same way. Without this, a frame
+whose tracked position crosses the boundary loses the signal of one of
+the two plateau fingers, about 6 dB.
 
 3.2 Arming
 ----------
@@ -159,13 +178,17 @@ earlier. The reciprocal table covers carrier_ratio2 from 6 to 16 and clamps
 outside it. No divide operator is used.
 
 The accumulator adds three times the rate each clock from the clock in
-which the tracked path's first header chip passes. It wraps at plus or
-minus half a sample, and a wrap upward is a skip (paths move later,
-positive drift as in the design description, section 3.5) and a wrap
-downward a repeat. Fingers that have not yet started ignore slips, which
-is safe because the accumulator starts at zero and even at 122 ppm (the
-range of tl.drift) needs over 4,000 samples to reach half a sample, while
-the latest finger starts at most 767 samples after the tracked path.
+which the tracked path's first header chip passes. It starts at the
+remainder of section 3.1, the part of the path's motion since the
+estimate that the whole-sample reference could not take up, so a slip
+comes when the path is half a sample off its taps and not later. It wraps
+at plus or minus half a sample, and a wrap upward is a skip (paths move
+later, positive drift as in the design description, section 3.5) and a
+wrap downward a repeat. Fingers that have not yet started ignore slips.
+This is safe while the first slip comes after the latest finger has
+started, at most 767 samples after the tracked path. A remainder close to
+half a sample can bring that slip earlier at high drift, in which case the
+late finger is off by one sample.
 
 7 Frame control
 ===============
@@ -176,6 +199,13 @@ and drift at tl.sfd and the fingers at i_fingers.valid. The running copy
 takes it over when the previous frame has ended, so acquisition may start
 the next frame while this one drains. A new tl.frame_start replaces an
 unfinished collecting copy, and tl.abort clears it.
+
+An estimate with no pair at all sends i_fingers.valid with no finger in
+use. The collecting copy then takes one finger of unit weight (tap 2^14 +
+0j) on bin 257, the second sample of the tracked path's chips, so the
+frame is despread on the tracked path alone and still ends through the
+header check. The timestamp of such a frame is flagged invalid by the
+first-path unit, and its trailer carries SHORT_EST and TS_INVALID.
 
 A running frame ends in the following cases:
 
@@ -223,8 +253,10 @@ four pilots, spread by the Hadamard set and held for two samples, after
 4,096 samples of random real chips of amplitude 10. A channel of up to
 three paths with integer delays adds a sampling drift, a carrier phase
 ramp and quantization to the 8-bit front-end format. The testbench drives
-smp, tl (frame_start, sfd, sfd_idx, drift), the fingers with the true taps,
-rxhdr and rx_cmd.abort directly. Each symbol is scaled by 10 / sym.amp and
+smp, tl (frame_start, sfd, sfd_idx, drift), the fingers, rxhdr and
+rx_cmd.abort directly. Each path gets one finger with its true gain on bin
+257 plus its delay, the second of the two equal bins that a two-sample chip
+shows in the estimate. Each symbol is scaled by 10 / sym.amp and
 compared with the symbol sent.
 
 Its cases are given in the following table. Every case also checks the
@@ -246,7 +278,14 @@ loop           one path, tl.drift = 0 and 20 degrees per block at carrier
                128 blocks, a step of 40 degrees and -4 degrees per block at
                block 64, checked on blocks 40 to 63 and 96 to 127
 abort          abort five symbols into block 12, then a three-path frame
+no_pair        one path, +40 ppm, i_fingers.valid with no finger in use
+frac_flip      tl.peak_frac moves from 1/64 to 62/64 with tl.sfd_idx one
+               sample low (finger on the earlier plateau bin), then from
+               62/64 to 1/64 with tl.sfd_idx one sample high
 stop           rxhdr.stop three symbols into block 9, then a clean frame
+stray          SFD and fingers with no open frame, then after tl.abort and
+               after rx_cmd.abort, none of which may start a frame, then
+               a clean three-path frame
 reset          reset for 20 clocks four symbols into block 11, then a
                three-path frame
 back_to_back   the second frame's SFD and fingers arrive while the first
@@ -270,28 +309,36 @@ Path at +600 samples, 80 ppm       1.19, 3.6     1.6          5.0
 =================================  ============  ===========  ===========
 
 The tests are listed in dv/tests/unit_rake.yaml and run with
-``make test-sim TESTS=unit_rake``. All 17 runs passed in the simulator.
-They are the seven cases with one to three seeds, and the multipath case
+``make test-sim TESTS=unit_rake``. All 23 runs passed in the simulator.
+They are the ten cases with one to three seeds, and the multipath case
 from a random initial state of every flop and RAM bit of mub_rake (seeds 4
-and 5). The seven cases also passed in Verilator 5.052 with assertions on,
-for seeds 1 and 2. The worst errors of these runs are given in the
+and 5). The ten cases also passed in Verilator 5.052 with assertions on,
+for seeds 1 and 2. The worst errors of the simulator runs are given in the
 following table, in DAC steps.
 
 =================================  ========  ========
 Channel                            rms       peak
 =================================  ========  ========
-One path                           0.18      0.47
-Three paths, no drift              0.55      2.22
-Three paths, 100 ppm               0.72      4.63
-Path at +600 samples, 80 ppm       1.17      3.18
+One path                           0.22      0.47
+Three paths, no drift              0.61      1.67
+Three paths, 100 ppm               0.75      4.63
+Path at +600 samples, 80 ppm       1.14      3.03
 =================================  ========  ========
 
 The tests are noiseless, so they check function and scaling, not the
 loop's noise bandwidth. The BER target is measured at the top level.
 
+The unit also runs end to end in the two-device bench of dv/integ (make
+test-sim TESTS=integ). There every despread symbol is compared with the
+same symbol despread from the transmitter's DAC output, and a frame fails
+when its symbol SNR falls more than 3 dB below the 15 dB that 16 chips of
+two samples gain over the per-sample SNR, for per-sample SNRs up to 10 dB.
+
 The following faults were each applied by hand to a copy of the RTL in the
 build folder and caught by the case named. They are deliberate test faults,
-not part of the design, and they are not rerun by CI.
+not part of the design, and they are not rerun by CI. All but the last
+two were applied before the finger lag of section 3.1 changed, and they
+have not been repeated since.
 
 ============================================  ==============
 Fault                                         Caught by
@@ -310,6 +357,8 @@ abort ignored                                 abort
 output register kept through reset            reset
 combining slot counts modulo 2                back_to_back
 collecting copy dropped while a frame runs    back_to_back
+single finger for an empty set removed        no_pair
+SFD reference left at the floor of the peak   frac_flip
 ============================================  ==============
 
 10 Limitations
@@ -318,7 +367,16 @@ collecting copy dropped while a frame runs    back_to_back
 - rxhdr.valid and rxhdr.stop are taken on their rising edges. A level held
   high from one frame into the next would not give the next frame its end.
 - The delayed index assumes that device time is not loaded during a frame.
-- With no finger in use, or all fingers late, the frame emits no symbol
-  until an abort or stop (assertion a_used_fingers).
+- With all fingers late the frame emits no symbol until an abort or stop
+  (assertion a_used_fingers). An estimate with no finger in use is
+  replaced by the single finger of section 7.
+- A finger samples its own lag with no interpolation. Under drift the path
+  moves up to half a sample off the lag where its tap was measured before
+  each slip, so the CCDM blocks around a slip despread several dB worse
+  than the rest. At 40 ppm between the devices this can cost 64-QAM an
+  occasional bit error (integ_offset_limit_qam64_negative in
+  dv/tests/integ.yaml, a known issue).
+- A finger that has not started when the first slip comes stays one
+  sample off for the frame (section 6).
 - The loop gains were chosen for a stable second-order loop (poles at
   radius 0.71 and 0.87) and were not tuned against noise.

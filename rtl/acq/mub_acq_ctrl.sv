@@ -205,7 +205,7 @@ module mub_acq_ctrl
   logic         [    WIN_W-1:0] cand_m_r;
   pair_vals_s                   cand_vals_r;
   logic         [   SIDX_W-1:0] cand_idx_r;
-  logic         [          1:0] cand_cnt_r;
+  logic         [   CAND_W-1:0] cand_cnt_r;
   logic         [    POS_W-1:0] pos_r;
   logic                         arm_pending_r;
   logic         [          7:0] pair_num_r;
@@ -245,6 +245,11 @@ module mub_acq_ctrl
   logic signed  [   FRAC_W+4:0] pos_err;
   logic signed  [    POS_W-1:0] pos_step;
   logic                         in_search;
+  logic                         acquiring;
+  logic         [    WIN_W+1:0] cand_m_x4;
+  logic                         cand_grow;
+  logic                         abandon;
+  logic                         cfg_latch_r;
   logic                         frame_end;
   logic                         rel_reached;
   logic signed  [   SIDX_W-1:0] rel_diff;
@@ -295,7 +300,21 @@ module mub_acq_ctrl
                        && miss_r == 2'(LOCK_MISSES - 1))
                    || (state_r == ST_HDR && i_rxhdr.stop)
                    || (state_r == ST_REL && (i_rxhdr.stop || rel_reached));
-  assign restart = i_rx_cmd.abort || (i_rx_cmd.restart && in_search) || frame_end;
+  assign cand_m_x4 = {cand_m_r, 2'b00};
+  assign cand_grow = any_det_b2 && ((WIN_W + 2)'(best_b2.m) > cand_m_x4);
+
+  // A sample over four times the candidate while its confirmation is
+  // pending means the window closed just ahead of the first a peak. The
+  // candidate is dropped and a new window opens on that sample, because a
+  // weak candidate would otherwise be confirmed by a sidelobe of the next
+  // pair.
+  assign abandon = (state_r == ST_CONFIRM) && !arm_pending_r && !i_trk_done && cand_grow;
+
+  // An acquisition decided in the clock of rx_cmd.restart wins. The frame
+  // takes its settings in the next clock, with tl.frame_start, so it runs
+  // on the bank that the restart was for.
+  assign acquiring = (state_r == ST_CONFIRM) && i_rx_cmd.arm && i_trk_done && i_trk_found;
+  assign restart = i_rx_cmd.abort || (i_rx_cmd.restart && in_search && !acquiring) || frame_end;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -320,6 +339,7 @@ module mub_acq_ctrl
       carry_r       <= 1'b0;
       rel_ref_r     <= '0;
       pair_limit_r  <= '0;
+      cfg_latch_r   <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         raw_base_r[lane] <= '0;
       end
@@ -353,6 +373,14 @@ module mub_acq_ctrl
       arm_pending_r    <= 1'b0;
       arm_base_r       <= 1'b0;
       upd_r            <= {upd_r[2:0], 1'b0};
+      cfg_latch_r      <= 1'b0;
+
+      // Frame settings in the clock of tl.frame_start, where the host may
+      // already show the bank of a commit applied in the clock before
+      if (cfg_latch_r) begin
+        ratio2_r     <= i_carrier_ratio2;
+        pair_limit_r <= i_n_rep + 8'(SFD_PAIRS);
+      end
 
       if (restart) begin
         upd_r       <= '0;
@@ -387,22 +415,26 @@ module mub_acq_ctrl
               cand_m_r    <= best_b2.m;
               cand_vals_r <= best_b2.v;
               cand_idx_r  <= best_idx_b2;
-              cand_cnt_r  <= 2'(CAND_CLOCKS);
+              cand_cnt_r  <= CAND_W'(CAND_CLOCKS);
               state_r    <= ST_CAND;
             end
           end
 
-          // Largest metric over two more clocks after the first crossing
+          // Largest detected metric of the window after the first crossing.
+          // A sample over four times the candidate restarts the window, so a
+          // noise crossing just ahead of a strong preamble cannot close the
+          // window before the preamble's first a peak.
           ST_CAND: begin
-            if (best_b2.m > cand_m_r) begin
+            cand_cnt_r <= cand_cnt_r - 1'b1;
+            if (any_det_b2 && best_b2.m > cand_m_r) begin
               cand_m_r    <= best_b2.m;
               cand_vals_r <= best_b2.v;
               cand_idx_r  <= best_idx_b2;
             end
-            cand_cnt_r <= cand_cnt_r - 2'd1;
+            if (cand_grow) cand_cnt_r <= CAND_W'(CAND_CLOCKS);
             if (!i_rx_cmd.arm) begin
               state_r <= ST_IDLE;
-            end else if (cand_cnt_r == 2'd1) begin
+            end else if (cand_cnt_r == CAND_W'(1) && !cand_grow) begin
               state_r <= ST_CONFIRM;
               arm_pending_r <= 1'b1;
             end
@@ -422,6 +454,12 @@ module mub_acq_ctrl
             end
             if (!i_rx_cmd.arm) begin
               state_r <= ST_IDLE;
+            end else if (abandon) begin
+              cand_m_r    <= best_b2.m;
+              cand_vals_r <= best_b2.v;
+              cand_idx_r  <= best_idx_b2;
+              cand_cnt_r  <= CAND_W'(CAND_CLOCKS);
+              state_r     <= ST_CAND;
             end else if (i_trk_done) begin
               if (!i_trk_found) begin
                 state_r <= ST_SEARCH;
@@ -429,7 +467,7 @@ module mub_acq_ctrl
                 state_r          <= ST_TRACK;
                 tl_r.frame_start <= 1'b1;
                 evt_r.acquired   <= 1'b1;
-                ratio2_r         <= i_carrier_ratio2;
+                cfg_latch_r      <= 1'b1;
                 pair_num_r       <= 8'd1;
                 hist_r           <= '0;
                 miss_r           <= '0;
@@ -446,7 +484,6 @@ module mub_acq_ctrl
                 pos_r            <= i_trk_pos;
                 adv_r            <= pos_step;
                 upd_r            <= 4'b0100;
-                pair_limit_r     <= i_n_rep + 8'(SFD_PAIRS);
                 fq_go_r          <= 1'b1;
                 fq_mode_r        <= FQ_ACQ;
                 fq_odd_r         <= 1'b1;
@@ -564,7 +601,7 @@ module mub_acq_ctrl
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_trk_flush    = restart || (state_r == ST_TRACK && raw_hit_r5 && sfd_match);
+  assign o_trk_flush    = restart || abandon || (state_r == ST_TRACK && raw_hit_r5 && sfd_match);
   assign o_trk_arm      = trk_arm_r;
   assign o_trk_first    = trk_first_r;
   assign o_trk_cap_slot = trk_cap_r;

@@ -58,10 +58,10 @@ module mub_acq_lane_delay
         .WIDTH(BUS_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (run_r),
+        .i_wr_en  (run_r && i_rst_n),
         .i_wr_addr(wr_addr_r),
         .i_wr_data(i_data),
-        .i_rd_en  (run_r),
+        .i_rd_en  (run_r && i_rst_n),
         .i_rd_addr(rd_addr),
         .o_rd_data(cur)
     );

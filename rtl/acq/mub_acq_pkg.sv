@@ -31,7 +31,13 @@ package mub_acq_pkg;
   localparam int REFILL_CLOCKS = 342;
   localparam int SFD_OFFSET = 1026;
   localparam int EST_PAIR = 4;
-  localparam int CAND_CLOCKS = 2;
+  // The candidate is the largest detected metric over 670 clocks (2,010
+  // samples) from the first crossing, so a strong preamble's correlation
+  // sidelobes, or the b segment at a large carrier offset, cannot win over
+  // the a peak. The window stops 38 samples short of a pair, so that the
+  // confirmation capture at the candidate plus 2,045 is still ahead.
+  localparam int CAND_CLOCKS = 670;
+  localparam int CAND_W = $clog2(CAND_CLOCKS + 1);
   localparam int SFD_MIN_AGREE = 7;
 
   // Energy window of 2^ENERGY_LOG2 clocks

@@ -106,10 +106,10 @@ module mub_cir_bank
       .WIDTH(WORD_W)
   ) u_group (
       .i_clk    (i_clk),
-      .i_wr_en  (b3_group_wr_r),
+      .i_wr_en  (b3_group_wr_r && i_rst_n),
       .i_wr_addr(b3_addr_r),
       .i_wr_data(b3_group_r),
-      .i_rd_en  (group_rd_en),
+      .i_rd_en  (group_rd_en && i_rst_n),
       .i_rd_addr(rd_addr),
       .o_rd_data(group_rd_data)
   );
@@ -119,10 +119,10 @@ module mub_cir_bank
       .WIDTH(WORD_W)
   ) u_main (
       .i_clk    (i_clk),
-      .i_wr_en  (b3_main_wr_r),
+      .i_wr_en  (b3_main_wr_r && i_rst_n),
       .i_wr_addr(b3_addr_r),
       .i_wr_data(b3_main_r),
-      .i_rd_en  (main_rd_en),
+      .i_rd_en  (main_rd_en && i_rst_n),
       .i_rd_addr(rd_addr),
       .o_rd_data(main_rd_data)
   );

@@ -53,10 +53,10 @@ module mub_cir_delay
       .WIDTH(WIDTH)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (run_r),
+      .i_wr_en  (run_r && i_rst_n),
       .i_wr_addr(wr_addr_r),
       .i_wr_data(i_corr),
-      .i_rd_en  (run_r),
+      .i_rd_en  (run_r && i_rst_n),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data)
   );

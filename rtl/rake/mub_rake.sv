@@ -56,11 +56,24 @@ module mub_rake
   logic         [RECIP_W-1:0] next_recip_r;
   logic                       next_have_sfd_r;
   logic         [ SIDX_W-1:0] next_sfd_idx_r;
+  logic         [        5:0] next_frac0_r;
+  logic         [ SIDX_W-1:0] next_base_r;
+  logic signed  [        5:0] next_phase_r;
+  logic signed  [        6:0] frac_moved;
   logic signed  [ RATE_W-1:0] next_rate_r;
   logic                       next_have_fingers_r;
   mub_fingers_s               next_fingers_r;
   logic                       next_ready;
   logic                       run_abort;
+
+  // The estimate's bins sit on the integer grid of the tracked peak at its
+  // first pair. tl.sfd_idx is the floor of the tracked position, which
+  // flips by one when the position wanders across a sample boundary, so
+  // the reference is moved by the fractional motion since that pair,
+  // rounded, to stay on the estimate's grid. The remainder, in 1/64
+  // sample, starts the drift accumulator. It is the motion modulo one
+  // sample, so the low six bits of frac_moved hold it exactly.
+  assign frac_moved = 7'(signed'({1'b0, i_tl.peak_frac})) - 7'(signed'({1'b0, next_frac0_r}));
 
   assign next_ready = next_open_r && next_have_sfd_r && next_have_fingers_r;
   assign run_abort  = i_rx_cmd.abort;
@@ -71,10 +84,16 @@ module mub_rake
       next_recip_r        <= '0;
       next_have_sfd_r     <= 1'b0;
       next_sfd_idx_r      <= '0;
+      next_frac0_r        <= '0;
+      next_base_r         <= SFD_TO_BASE;
+      next_phase_r        <= '0;
       next_rate_r         <= '0;
       next_have_fingers_r <= 1'b0;
       next_fingers_r      <= '0;
     end else begin
+      if (i_tl.frame_start || (i_tl.pair && i_tl.est_start && next_open_r)) begin
+        next_frac0_r <= i_tl.peak_frac;
+      end
       if (i_tl.frame_start) begin
         next_open_r         <= 1'b1;
         next_recip_r        <= ratio_recip(i_cfg.carrier_ratio2);
@@ -87,10 +106,17 @@ module mub_rake
         next_have_sfd_r <= 1'b1;
         next_sfd_idx_r  <= i_tl.sfd_idx;
         next_rate_r     <= RATE_W'(i_tl.drift >>> RATE_SHIFT);
+        next_phase_r    <= 6'(frac_moved);
+        if (frac_moved > 7'sd31) next_base_r <= SFD_TO_BASE - 1'b1;
+        else if (frac_moved < -7'sd32) next_base_r <= SFD_TO_BASE + 1'b1;
+        else next_base_r <= SFD_TO_BASE;
       end
+      // An estimate with no pair at all sends no finger. The frame is then
+      // despread on the tracked path alone, so that it still ends through
+      // the header check.
       if (i_fingers.valid && (next_open_r || i_tl.frame_start)) begin
         next_have_fingers_r <= 1'b1;
-        next_fingers_r      <= i_fingers;
+        next_fingers_r      <= (i_fingers.used == '0) ? single_finger() : i_fingers;
       end
     end
   end
@@ -101,6 +127,7 @@ module mub_rake
   logic         [ RECIP_W-1:0] run_recip_r;
   logic         [  SIDX_W-1:0] run_sfd_end_r;
   logic         [  SIDX_W-1:0] run_sfd_base_r;
+  logic signed  [         5:0] run_phase_r;
   logic signed  [  RATE_W-1:0] run_rate_r;
   mub_fingers_s                run_fingers_r;
   logic         [  SIDX_W-1:0] lead_r;
@@ -124,6 +151,7 @@ module mub_rake
       run_recip_r    <= '0;
       run_sfd_end_r  <= '0;
       run_sfd_base_r <= '0;
+      run_phase_r    <= '0;
       run_rate_r     <= '0;
       run_fingers_r  <= '0;
       lead_r         <= '0;
@@ -139,7 +167,8 @@ module mub_rake
             run_state_r    <= RUN_ARM;
             run_recip_r    <= next_recip_r;
             run_sfd_end_r  <= next_sfd_idx_r - END_ROUND;
-            run_sfd_base_r <= next_sfd_idx_r - SFD_TO_BASE;
+            run_sfd_base_r <= next_sfd_idx_r - next_base_r;
+            run_phase_r    <= next_phase_r;
             run_rate_r     <= next_rate_r;
             run_fingers_r  <= next_fingers_r;
           end
@@ -281,6 +310,7 @@ module mub_rake
       .i_base_rate (run_rate_r),
       .i_ref_load  (finger_load),
       .i_ref_offset(ref_offset),
+      .i_ref_phase (run_phase_r),
       .o_take      (take),
       .o_slip      (slip),
       .o_sym       (track_sym),
@@ -308,6 +338,12 @@ module mub_rake
     (block_done && end_known_r) |-> blocks_out_r < end_blocks_r);
   a_fingers_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !late_r);
+  a_fingers_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    next_have_fingers_r |-> next_fingers_r.used != '0);
+  a_base_within_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    next_base_r inside {SFD_TO_BASE - 1'b1, SFD_TO_BASE, SFD_TO_BASE + 1'b1});
   a_used_fingers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (run_state_r == RUN_BUSY) |-> used_r != '0);

@@ -32,9 +32,14 @@ package mub_rake_pkg;
   // Path placed at the SFD reference
   localparam int TRACKED_BIN = CIR_PEAK_BIN;
 
-  // Second sample of bin 0's first chip, seen from the word three clocks
-  // after the arming clock: 256 - 1 + 3 * 3
-  localparam logic [SIDX_W-1:0] SFD_TO_BASE = SIDX_W'(264);
+  // Unit tap, the scale of the strongest estimate tap
+  localparam int UNIT_TAP = 2 ** 14;
+
+  // Bin 0's lag at the header's first chip, seen from the word three clocks
+  // after the arming clock: 256 + 3 * 3. A finger at bin b takes each chip
+  // at lag b, where the estimate measured its tap. A two-sample chip shows
+  // equal taps on two adjacent bins, and each of them then carries signal.
+  localparam logic [SIDX_W-1:0] SFD_TO_BASE = SIDX_W'(265);
   // The SFD reference less half a block, less one, so that a frame's last
   // sample rounds to whole blocks
   localparam logic [SIDX_W-1:0] END_ROUND = SIDX_W'(257);
@@ -117,6 +122,18 @@ package mub_rake_pkg;
 
   typedef desp_t [MCIDS_SYMBOLS-1:0] desp_block_t;
   typedef comb_t [MCIDS_SYMBOLS-1:0] comb_block_t;
+
+  // Stand-in for an estimate with no pair: one finger on the second sample
+  // of the tracked path's chips, the lag with half a sample of margin
+  function automatic mub_fingers_s single_finger();
+    mub_fingers_s fingers;
+    fingers             = '0;
+    fingers.valid       = 1'b1;
+    fingers.used[0]     = 1'b1;
+    fingers.f[0].bin    = 10'(TRACKED_BIN + 1);
+    fingers.f[0].tap.re = TAP_W'(UNIT_TAP);
+    return fingers;
+  endfunction
 
   // Reciprocal of the carrier ratio setting, round(2^16 / ratio2)
   function automatic logic [RECIP_W-1:0] ratio_recip(input logic [4:0] ratio2);

@@ -15,6 +15,7 @@ module mub_rake_track
     input  logic signed [  RATE_W-1:0] i_base_rate,
     input  logic                       i_ref_load,
     input  logic signed [OFFSET_W-1:0] i_ref_offset,
+    input  logic signed [         5:0] i_ref_phase,
     output logic                       o_take,
     output logic signed [         1:0] o_slip,
     output mub_sym_s                   o_sym,
@@ -248,6 +249,7 @@ module mub_rake_track
       if (i_ref_load) begin
         ref_wait_r  <= i_ref_offset;
         ref_armed_r <= 1'b1;
+        drift_r     <= DACC_W'(i_ref_phase) <<< (DACC_W - 6);
       end else if (ref_armed_r && !ref_started_r) begin
         ref_wait_r <= ref_wait_r - OFFSET_W'(3);
         if (ref_wait_r < OFFSET_W'(3)) ref_started_r <= 1'b1;
