@@ -229,6 +229,68 @@ module tb_mub_fe;
     repeat (n) @(posedge clk);
   endtask
 
+  function automatic int clamp_gain(int value);
+    return (value < 0) ? 0 : (value > 63) ? 63 : value;
+  endfunction
+
+  // Constant ADC input of power re^2 + im^2 per sample, AGC enabled from a
+  // manual start gain. The first step must come at the end of the first
+  // window, and the next one a full window after the blanking.
+  task automatic agc_step(string row, int re, int im, int start, int step);
+    int first_at;
+    int second_at;
+    int first_gain;
+    int second_gain;
+    @(negedge clk);
+    live.agc_enable  = 1'b0;
+    live.gain_manual = GAIN_W'(start);
+    source           = SRC_DC;
+    noise_sigma      = 0.0;
+    dc_re            = real'(re);
+    dc_im            = real'(im);
+    wait_clocks(10);
+    check(int'(gain) == start, $sformatf("%s: manual gain %0d, expected %0d", row, gain, start));
+
+    @(negedge clk);
+    live.agc_enable = 1'b1;
+    first_at = -1;
+    for (int n = 1; n <= 80 && first_at < 0; n++) begin
+      @(negedge clk);
+      if (int'(gain) != start) begin
+        first_at   = n;
+        first_gain = int'(gain);
+      end
+    end
+
+    if (step == 0 || clamp_gain(start + step) == start) begin
+      wait_clocks(300);
+      check(first_at < 0 && int'(gain) == start, $sformatf(
+            "%s: gain moved from %0d to %0d", row, start, gain));
+      return;
+    end
+
+    check(first_at >= 64 && first_at <= 70, $sformatf(
+          "%s: first step after %0d clocks, expected one 64-clock window", row, first_at));
+    check(first_gain == clamp_gain(start + step), $sformatf(
+          "%s: gain %0d to %0d, expected %0d", row, start, first_gain, clamp_gain(start + step)));
+    if (clamp_gain(first_gain + step) == first_gain) return;
+
+    second_at = -1;
+    for (int n = 1; n <= 160 && second_at < 0; n++) begin
+      @(negedge clk);
+      if (int'(gain) != first_gain) begin
+        second_at   = n;
+        second_gain = int'(gain);
+      end
+    end
+    check(second_at >= 64 + int'(live.agc_blank) && second_at <= 72 + int'(live.agc_blank),
+          $sformatf("%s: second step %0d clocks after the first, blanking %0d", row, second_at,
+                    live.agc_blank));
+    check(second_gain == clamp_gain(first_gain + step), $sformatf(
+          "%s: second step %0d to %0d, expected %0d", row, first_gain, second_gain,
+          clamp_gain(first_gain + step)));
+  endtask
+
   task automatic load_nco(real hz);
     @(negedge clk);
     fectl.nco_freq = FREQ_W'(longint'(hz / SAMPLE_RATE * 4294967296.0));
@@ -371,6 +433,35 @@ module tb_mub_fe;
           check(int'(gain) >= int'(held) + 7, $sformatf(
                 "gain %0d after release from %0d", gain, held));
         end
+      end
+
+      // Every row of the step table at T = 20 per sample (3,840 per window),
+      // the row boundaries, and the limits at 0 and 63
+      "agc_steps": begin
+        live.agc_target = 8'd20;
+        live.agc_blank  = 6'd12;
+        agc_step("clipped", 31, 0, 30, -6);
+        agc_step("above 4 T", 9, 0, 30, -6);
+        agc_step("at 4 T", 8, 4, 30, -3);
+        agc_step("above 2 T", 8, 0, 30, -3);
+        agc_step("at 2 T", 6, 2, 30, -1);
+        agc_step("above 1.25 T", 6, 0, 30, -1);
+        agc_step("at 1.25 T", 5, 0, 30, 0);
+        agc_step("at T", 4, 2, 30, 0);
+        agc_step("below 0.75 T", 3, 2, 30, 1);
+        agc_step("at T / 2", 3, 1, 30, 1);
+        agc_step("below T / 2", 2, 2, 30, 3);
+        agc_step("at T / 4", 2, 1, 30, 3);
+        agc_step("below T / 4", 1, 1, 30, 6);
+        agc_step("zero input", 0, 0, 30, 6);
+        agc_step("limit 63", 1, 1, 61, 6);
+        agc_step("limit 0", 9, 0, 3, -6);
+        agc_step("held at 63", 1, 1, 63, 6);
+        agc_step("held at 0", 9, 0, 0, -6);
+
+        // Clipping alone decides here, as 961 per sample lies between 2 T and 4 T
+        live.agc_target = 8'd255;
+        agc_step("clipped below 4 T", 31, 0, 30, -6);
       end
 
       default: check(1'b0, $sformatf("unknown test %s", test_name));

@@ -33,6 +33,11 @@ package rake_frame_pkg;
     real    gain_re            [   MAX_PATHS];
     real    gain_im            [   MAX_PATHS];
     int     extra_fingers;
+    bit     no_pair;
+    int     frac_start;
+    int     frac_sfd;
+    int     sfd_shift;
+    int     plateau_bin;
     int     pre_samples;
     real    rms_limit;
     real    max_limit;
@@ -46,10 +51,15 @@ package rake_frame_pkg;
     longint t_frame_start;
     longint t_sfd;
     longint t_fingers;
+    longint t_tl_abort;
+    longint t_cmd_abort;
     int     hdr_after_blocks;
     int     abort_after_blocks;
     int     stop_after_blocks;
     int     reset_after_blocks;
+    // No symbol may come from a frame that was never opened or was aborted
+    // before its SFD
+    bit     silent;
 
     // Finger set given to the DUT
     int     bin                [FINGER_SLOTS];
@@ -74,6 +84,11 @@ package rake_frame_pkg;
       this.gain_re            = '{1.0, 0.0, 0.0};
       this.gain_im            = '{0.0, 0.0, 0.0};
       this.extra_fingers      = 0;
+      this.no_pair            = 0;
+      this.frac_start         = 0;
+      this.frac_sfd           = 0;
+      this.sfd_shift          = 0;
+      this.plateau_bin        = 257;
       this.pre_samples        = PRE_SAMPLES;
       this.rms_limit          = 0.5;
       this.max_limit          = 1.5;
@@ -84,6 +99,9 @@ package rake_frame_pkg;
       this.abort_after_blocks = -1;
       this.stop_after_blocks  = -1;
       this.reset_after_blocks = -1;
+      this.t_tl_abort         = -1;
+      this.t_cmd_abort        = -1;
+      this.silent             = 0;
     endfunction
 
     // Random data, fixed pilots, then chip 16j+m = B[j][m] q[m]
@@ -115,9 +133,12 @@ package rake_frame_pkg;
       foreach (pre_chip[c]) pre_chip[c] = ($urandom_range(1) == 1) ? 10 : -10;
       drift_true = drift_tl - freq / (ratio2 / 2.0);
       set_fingers();
+      if (no_pair) used = '{default: 0};
     endfunction
 
-    // True taps at bins 256 + delay, the strongest scaled to 2^14, and any
+    // True taps at bins 257 + delay, the second of the two equal bins that a
+    // two-sample chip gives (or the first, 256 + delay, when a case asks),
+    // the strongest scaled to 2^14, and any
     // extra fingers on empty bins with small weights
     function void set_fingers();
       real peak;
@@ -135,7 +156,7 @@ package rake_frame_pkg;
         tap_im[f] = 0;
       end
       for (int p = 0; p < paths; p++) begin
-        bin[p]    = 256 + delay[p];
+        bin[p]    = plateau_bin + delay[p];
         tap_re[p] = $rtoi(gain_re[p] / peak * 16384.0);
         tap_im[p] = $rtoi(gain_im[p] / peak * 16384.0);
         used[p]   = 1;

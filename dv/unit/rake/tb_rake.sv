@@ -106,6 +106,7 @@ module tb_rake;
 
   task automatic setup_case();
     rake_frame fr;
+    longint    at;
     check_from = 0;
     skip_from = -1;
     skip_to = -1;
@@ -122,6 +123,29 @@ module tb_rake;
         fr.phase0   = 2.1;
         frames.push_back(fr);
         min_skips = 1;
+      end
+      // Estimate with no pair: no finger sent, one path on the tracked bin
+      "no_pair": begin
+        fr          = new("no_pair", 30, 64'd40000);
+        fr.drift_tl = 40.0e-6;
+        fr.no_pair  = 1;
+        frames.push_back(fr);
+      end
+      // Tracked position across a sample boundary between the estimate and
+      // the SFD, so that tl.sfd_idx is one off the estimate's grid, down
+      // and then up
+      "frac_flip": begin
+        fr             = new("flip_down", 24, 64'd40000);
+        fr.plateau_bin = 256;
+        fr.frac_start  = 1;
+        fr.frac_sfd   = 62;
+        fr.sfd_shift  = -1;
+        frames.push_back(fr);
+        fr            = new("flip_up", 24, 64'd40000 + 24 * 512 + 12000);
+        fr.frac_start = 62;
+        fr.frac_sfd   = 1;
+        fr.sfd_shift  = 1;
+        frames.push_back(fr);
       end
       // Three paths and 13 weak fingers on empty bins, -100 ppm
       "multipath": begin
@@ -181,6 +205,32 @@ module tb_rake;
         fr.reset_after_blocks = 11;
         frames.push_back(fr);
         fr = new("after_reset", 20, 64'd40000 + 30 * 512 + 12000);
+        add_three_paths(fr);
+        frames.push_back(fr);
+      end
+      // SFD and fingers with no open frame, after reset, after tl.abort and
+      // after rx_cmd.abort. None may start a frame, and a clean frame follows.
+      "stray": begin
+        at               = 64'd40000;
+        fr               = new("unopened", 8, at);
+        fr.t_frame_start = -1;
+        fr.silent        = 1;
+        frames.push_back(fr);
+
+        at               = at + 8 * 512 + 12000;
+        fr               = new("tl_abort", 8, at);
+        fr.t_tl_abort    = fr.t_frame_start + 3000;
+        fr.silent        = 1;
+        frames.push_back(fr);
+
+        at               = at + 8 * 512 + 12000;
+        fr               = new("cmd_abort", 8, at);
+        fr.t_cmd_abort   = fr.t_frame_start + 3000;
+        fr.silent        = 1;
+        frames.push_back(fr);
+
+        at               = at + 8 * 512 + 12000;
+        fr               = new("after_stray", 20, at);
         add_three_paths(fr);
         frames.push_back(fr);
       end
@@ -267,15 +317,19 @@ module tb_rake;
     foreach (frames[f]) begin
       if (hit(frames[f].t_frame_start, idx)) begin
         tl.frame_start <= 1'b1;
+        tl.peak_frac   <= 6'(frames[f].frac_start);
         cfg.carrier_ratio2 <= 5'(frames[f].ratio2);
       end
       if (hit(frames[f].t_sfd, idx)) begin
         // the DUT still drains the previous frame when this one's SFD comes
         if (f > 0 && u_dut.run_active) overlapped = 1;
         tl.sfd     <= 1'b1;
-        tl.sfd_idx <= wrap_idx(frames[f].sfd_idx);
+        tl.sfd_idx <= wrap_idx(frames[f].sfd_idx + frames[f].sfd_shift);
+        tl.peak_frac <= 6'(frames[f].frac_sfd);
         tl.drift   <= DRIFT_W'($rtoi(frames[f].drift_tl * 68719476736.0));
       end
+      if (hit(frames[f].t_tl_abort, idx)) tl.abort <= 1'b1;
+      if (hit(frames[f].t_cmd_abort, idx)) send_abort = 1'b1;
       if (hit(frames[f].t_fingers, idx)) begin
         fingers.valid <= 1'b1;
         for (int n = 0; n < FINGER_SLOTS; n++) begin
@@ -357,6 +411,8 @@ module tb_rake;
         fail("symbol after abort or stop");
       end else if (frame_now >= frames.size()) begin
         fail("symbol after the last frame");
+      end else if (frames[frame_now].silent) begin
+        fail($sformatf("%s: symbol from a frame that is not open", frames[frame_now].name));
       end else begin
         rake_frame fr;
         fr = frames[frame_now];
@@ -400,6 +456,11 @@ module tb_rake;
       end
     end
 
+    if (frame_now < frames.size() && frames[frame_now].silent &&
+        base_idx + 3 * cycle > frames[frame_now].last_idx() + 1100) begin
+      end_frame(frame_now);
+    end
+
     // An abort, stop or reset seen by the DUT at this edge allows no symbol
     // after it
     if (!rst_n || rx_cmd.abort || rxhdr.stop) begin
@@ -421,6 +482,11 @@ module tb_rake;
       int        expect_blocks;
       real       rms;
       fr = frames[f];
+      if (fr.silent) begin
+        $display("frame %s not open, blocks %0d", fr.name, blocks_seen[f]);
+        if (!ended[f]) fail($sformatf("%s: monitor never passed the frame", fr.name));
+        continue;
+      end
       expect_blocks = fr.blocks;
       if (fr.abort_after_blocks >= 0) expect_blocks = fr.abort_after_blocks;
       if (fr.stop_after_blocks >= 0) expect_blocks = fr.stop_after_blocks;
@@ -479,7 +545,8 @@ module tb_rake;
     setup_case();
     $display("case %s, seed %0d, %0d frames", test_case, seed, frames.size());
 
-    base_idx = frames[0].t_frame_start - 3000;
+    base_idx = ((frames[0].t_frame_start >= 0) ? frames[0].t_frame_start :
+                frames[0].sfd_idx - 8000) - 3000;
     last     = frames[frames.size()-1];
     done_idx = last.last_idx() + 4000;
     watchdog = (done_idx - base_idx) / 3 + 2000;
