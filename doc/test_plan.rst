@@ -237,3 +237,49 @@ sequencing testbench (dv/tb/tb_ctrl.sv, list dv/tests/ctrl.yaml). The
 timestamp and BER targets are run by dv/tb/tb_targets.sv (doc/results.rst).
 The receive loop across rates, lengths, delays and clock offsets on one
 clock is run by dv/integ/tb_integ.sv (list dv/tests/integ.yaml).
+
+5 Sequencing tests
+==================
+
+The sequencing testbench (dv/tb/tb_ctrl.sv) holds two devices and the
+models of section 1, and adds checkers for every packet whole or flagged,
+ports closed in reset and the TX status record against its command. A
+commit flips the antenna port, so the clock in which a commit applies is
+seen on o_ant_sel. Acquisition and SFD detection are seen on o_irq with one
+interrupt cause enabled. Its tests are given in the following table.
+
+====================  ========================================================  ====================
+Test                  Checks                                                    Requirement
+====================  ========================================================  ====================
+ctrl_commit_race      a timed commit due before, at and after the clock of      commit at SFD
+                      acquisition and at the clock of SFD detection: before     detection, one
+                      acquisition it applies when due and the frame carries     generation per frame
+                      the new generation, otherwise it applies after the
+                      frame and the frame carries the old one
+ctrl_wrap             device time wrapping inside a TX frame, inside an RX      time wrapping
+                      frame and across a timed commit                           mid-frame
+ctrl_agc_saturation   at least 100 clipped samples in the first pair, the       AGC saturating on
+                      gain word falls, the frame is delivered with flags 0      the first pair
+ctrl_late             delayed starts in the past and inside the pipeline lead   delayed transmit in
+                      give LATE records, the next frame is on its sample        the past
+ctrl_long_turnaround  1,500 octets at rate code 0 each way with turnaround      longest frame with
+                      delay 0, the reply delivered                              immediate turnaround
+ctrl_abort_states     an abort in every sequencer state that the port can       abort, 333-cycle
+                      reach, with a stalled RX stream, then a good frame 333    re-arm
+                      clocks later
+ctrl_timed_abort      a timed commit across an abort, and due in the abort's    abort against a
+                      clock                                                     timed commit
+ctrl_live             live registers written in a payload: the frame stays      live retune
+                      whole and the next frame shows the change
+ctrl_reset            reset in mid-frame and with a held packet, and an         reset rules
+                      access on every port in the first clock after reset
+ctrl_reconfig_short   ranging rounds with a random commit before every frame    reconfiguration
+                      and all four invariants, a short form of                  target
+                      make target-reconfig
+====================  ========================================================  ====================
+
+The REARM state lasts one clock and cannot be reached from the register
+port, so no command is tested in it. The end of a receive frame is not
+visible at the ports, so a commit waiting on a receive frame is checked to
+apply within 1,341 clocks after the frame's last sample arrives, a margin
+chosen by the testbench.
