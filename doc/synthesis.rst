@@ -1,0 +1,201 @@
+======================================
+Mirabilite-UWB synthesis and timing
+======================================
+
+1 Flow
+======
+
+The whole design (mub_top) is synthesized for the ASAP7 PDK at 332.8 MHz
+and timed at the slow corner. Each of the eight units can also be
+synthesized alone under the same constraints, which takes under two
+minutes and shows a failing path before the whole design has been built.
+The synthesis tool, its script and the timer that reports hold slack are
+described in tools/README.rst.
+
+The targets are listed in the following table.
+
+====================  =========================================================
+Target                Result
+====================  =========================================================
+make synth            mub_top, in build/syn/
+make synth-units      every unit in build/syn/units/UNIT/, then a table of all
+make synth-UNIT       one unit (UNIT is host, tx, fe, acq, cir, fp, rake or rx)
+====================  =========================================================
+
+The RTL is read from rtl/common/common.f and rtl/mub_top.f, or from the
+unit's own file list. The simulation models in rtl/macros/ are not read,
+because the memory macros are black boxes given by their Liberty models.
+Assertions are not built.
+
+Each run writes the files given in the following table, where TOP is
+mub_top or the unit's top module. None of them is committed.
+
+======================  =======================================================
+File                    Contents
+======================  =======================================================
+TOP.v                   gate netlist
+TOP.results.rpt         cells, registers, area and slack
+TOP.cells.rpt           cell usage and area by cell
+TOP.memories.rpt        memories built from flops
+TOP.setup.rpt           worst setup paths, one per endpoint
+TOP.setup_internal.rpt  worst register-to-register setup paths
+TOP.sta_setup.rpt       worst setup paths from the timer
+TOP.sta_hold.rpt        worst hold paths from the timer
+TOP.summary.txt         slack, checks and the worst path into each module
+TOP.log, TOP.sta.log    logs of synthesis and of the timer
+======================  =======================================================
+
+A target fails when the setup slack is negative in the synthesis tool's
+timing, in its estimate of the layout or in the timer, when a constraint
+is not applied, or when the netlist holds a latch, a combinational loop or
+an array of flops over 4,096 bits. All reports are written first. Hold slack before layout is reported but does
+not fail the target, because hold is repaired after clock tree synthesis.
+
+2 Libraries and macros
+======================
+
+Timing uses the slow-corner NLDM Liberty files of the RVT standard cells
+(SS, 0.63 V, 100 C), in the groups AO, INVBUF, OA, SEQ and SIMPLE of the
+ASAP7 platform of the layout flow. Fractional-drive cells, scan flops and
+integrated clock gates are not used, as in the platform's own setup.
+
+Arrays over 4,096 bits are placed in macros by the RAM wrappers of
+rtl/common. The macros are listed in the following table.
+
+====================  ==============  ===========================  ===========
+Macro                 Wrapper         Organization                 In mub_top
+====================  ==============  ===========================  ===========
+fakeregfile_128x64    mub_ram_1r1w    128 x 64, one read, one      66
+                                      write port
+====================  ==============  ===========================  ===========
+
+Note that the macro Liberty models have a single corner (0.7 V, 25 C), so
+macro timing is not derated to the slow corner. The read data of
+fakeregfile_128x64 is valid 218 ps after the clock.
+
+3 Constraints
+=============
+
+syn/mub_top.sdc constrains the top and every unit alone. Times are in ps
+and loads in fF. The constraints and their reasons are given in the
+following table.
+
+===================  ============  ============================================
+Constraint           Value         Reason
+===================  ============  ============================================
+i_clk period         3,004.8       332.8 MHz
+setup uncertainty    60            clock skew and jitter of the layout
+hold uncertainty     20            clock skew of the layout
+input delay, max     901.4         30% of the period for the sender's
+                                   clock-to-output and wiring
+input delay, min     50            the sender's shortest clock-to-output
+i_rst_n delay, max   300.5         reset synchronizer at the block edge,
+                                   leaving the period to the reset tree
+output delay, max    901.4         30% of the period for the receiver's
+                                   setup and wiring
+output delay, min    -20           20 ps hold at the receiver
+input drive          BUFx2         a small buffer of the same library
+output load          3.0           a few gate inputs and a short wire
+max fanout           16            buffer trees are built in synthesis
+===================  ============  ============================================
+
+The reset is a synchronous data input and is timed as one. No timing
+exception (false path, multicycle path or maximum delay) is set.
+
+A unit synthesized alone sees its inputs from other units at the same 30%
+budget. This is pessimistic where the neighbour drives the port from a
+register, so a path that starts at such a port and fails only in the unit
+run is checked again in the run of mub_top before it is reported.
+
+4 Build
+=======
+
+The netlist is built for speed. A build that trades spare time for area
+made wide sums into ripple-carry chains that just met the synthesis tool's
+own estimate of the layout, and the static timing of that netlist of
+mub_top missed the clock by 103 ps. Built for speed, mub_top is about 6%
+larger (59,238 um2 against 56,064 um2 for the build for area, both on the
+RTL of 2026-12-20 08:18 UTC), and its worst paths are those of the RTL.
+
+Buffer trees for nets of more than 16 readers are built in synthesis, so
+that the netlist times close to its layout. Registers keep their polarity,
+which the equivalence check needs. A memory of flops over 4,096 bits is an
+error of the synthesis run.
+
+5 Results
+=========
+
+The results are measured by make synth and make synth-units on the RTL of
+2026-12-20 10:00 UTC (the working tree over commit 16d88e9). With both
+targets running side by side on 4 threads each, mub_top took 2 minutes 40
+seconds and the eight units took 2 minutes 51 seconds.
+
+Setup slack is the synthesis tool's static timing of the netlist at the slow
+corner, with wire loads estimated from the area and an ideal clock. Hold
+slack is the timer's, on the same netlist with no wire loads and an ideal
+clock. The total negative setup slack is zero in every row. The results are
+given in the following table.
+
+========  =========  =========  ==========  ===============  ==============
+Block     Cells      Registers  Area (um2)  Setup WNS (ps)   Hold WNS (ps)
+========  =========  =========  ==========  ===============  ==============
+mub_host  8,320      1,763      1,141.8     810.1            38.4
+mub_tx    24,068     5,480      5,567.1     1,328.8          32.3
+mub_fe    10,215     1,210      1,276.8     1,372.0          17.5
+mub_acq   60,634     15,292     14,395.2    1,015.5          19.7
+mub_cir   41,341     8,049      12,273.9    1,424.4          7.8
+mub_fp    33,732     5,595      4,555.7     1,287.2          21.6
+mub_rake  96,036     20,815     15,434.1    62.1             32.7
+mub_rx    15,094     3,764      4,391.1     1,434.1          -0.1
+mub_top   285,791    61,816     58,826.1    740.7            17.5
+========  =========  =========  ==========  ===============  ==============
+
+The area includes the 66 macros of mub_top (18,162.4 um2). The worst setup
+paths of mub_top are given in the following table.
+
+=========  =====  =================================  ==========================
+Slack      Cells  Start                              End
+=========  =====  =================================  ==========================
+740.7      11     i_paddr[10]                        o_prdata[11]
+799.6      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
+                  .wr_addr_r[2]                      u_acq.u_golay.g_stage[8]
+1,015.1    12     i_tx_tlast                         u_tx.u_fifo.look_r[0][3]
+=========  =====  =================================  ==========================
+
+The first is the APB read path, which passes from the address to the read
+data within one clock and so carries both port budgets. The second runs from a
+delay-line address counter of mub_acq to the read address of a macro
+(equal counters of several delay lines are merged in synthesis). The worst path of a unit alone is in
+mub_rake, from u_track.sin_r through one multiplier to u_track.p_as_r (42
+cells), and it is not among the 200 worst endpoints of mub_top. The hold
+slack of -0.1 ps in mub_rx alone is within the accuracy of a timing without
+wires and does not appear in mub_top.
+
+6 Structural checks
+===================
+
+The netlist of mub_top holds no latch and no combinational loop, and no
+array of flops exceeds 4,096 bits. Flop arrays are found by instance name,
+so a large store written as many separately named registers would not be
+found. The largest arrays of flops are given in the following table.
+
+===================================  ======
+Array                                Bits
+===================================  ======
+u_fp.mag_r                           3,200
+u_rake.u_mrc.buf_r                   2,496
+u_acq.u_golay.g_stage[3] line_r      1,386
+u_tx.u_spread.v_re_r, v_im_r         1,152
+===================================  ======
+
+7 Not run
+=========
+
+The following steps belong to the release (make pnr) and were not run
+here:
+
+* placement, clock tree synthesis and routing, so no slack includes
+  extracted wires or a real clock tree;
+* timing at the fast corner, where hold is signed off;
+* the equivalence check of the netlist against the RTL;
+* simulation of the netlist.
