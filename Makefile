@@ -18,12 +18,19 @@ WAIVERS     := rtl/lint_waivers.vlt
 
 export SIM SIM_FLAGS SIM_TOP_OPT SIM_SEED_OPT SIM_RANDINIT
 
+# Synthesis, measured targets, coverage and formal proofs
+include tools/synth.mk
+include dv/targets.mk
+include dv/ctrl.mk
+include dv/coverage.mk
+include dv/formal.mk
+
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-sim elab sim \
         mutants mutants-draw clean
 
 all: lint test elab
 
-ci: lint elab test mutants
+ci: lint elab test mutants formal coverage
 
 $(BUILD):
 	mkdir -p $@

@@ -1,3 +1,2 @@
 mub_pkg.sv
 mub_ram_1r1w.sv
-mub_ram_1p.sv

@@ -1,0 +1,177 @@
+=================================
+Mirabilite-UWB code coverage
+=================================
+
+1 Measurement
+=============
+
+Line and branch coverage of the RTL is measured with Verilator, because
+the simulator counts neither. Every testbench is built with Verilator
+(``--binary --timing --assert --coverage-line --coverage-user``, C++ at
+-O1) and runs the entries of its test list with the same plusargs and
+pre-steps as in the simulator. The data of the passing runs are merged
+with verilator_coverage and counted over the files under rtl/, leaving
+out the memory macro models in rtl/macros/ and every testbench file. A
+point is counted once over all instances of its module, so a line of
+mub_top's units is covered when any bench or either device of the
+system testbench reaches it.
+
+The kinds of point are given in the following table.
+
+=========  ====================================================================
+Kind       Counted as
+=========  ====================================================================
+Line       A source line inside a procedural block that Verilator
+           instruments. It is covered when a block that spans it has run.
+           Continuous assignments and declarations carry no line point.
+Branch     Each arm written in an if or a case, default included, and both
+           arms of every ``?:`` inside a procedural block. An if without an
+           else has no point for the path around it.
+Cover      A ``cover NAME COUNT`` line printed by the system testbench at the
+           end of a passing run. Each test entry lists its points in its
+           +cover plusarg.
+=========  ====================================================================
+
+A run counts only when it exits with 0, prints TEST PASSED and writes
+its coverage data. A run that fails adds no data, even when its entry
+carries a known issue. An entry marked randinit is run with
+``+verilator+rand+reset+2``, which draws the start state of every
+variable of the model (the testbench's included), whereas the simulator
+draws that of the named module only.
+
+2 Running
+=========
+
+``make coverage`` builds the benches one at a time, starts each bench's
+runs as soon as it is built, merges the data and writes
+build/coverage/report.txt. ``make coverage-report`` judges the data of
+the last run again, for example after an exclusion changes. The settings
+are given in the following table.
+
+=============  ================================================================
+Variable       Meaning
+=============  ================================================================
+COV_JOBS       Job slots (3 by default). A build takes two of them.
+COV_SEEDS      ``first`` (the default) runs the first seed of every entry
+               and every seed of an entry with a known issue. ``all`` runs
+               every seed.
+COV_LISTS      Test lists of dv/tests/ to run. The default is every unit
+               list, top and integ.
+COV_BUILD      Output folder (build/coverage by default).
+=============  ================================================================
+
+The target fails when any of the following holds:
+
+* A bench does not build, or a run fails that carries no known issue.
+* Line or branch coverage over rtl/ is under 90% after exclusions.
+* A cover point listed by a run entry was not hit in any passing run.
+* A module under rtl/ with procedural code has no point, because no bench
+  built it.
+* An exclusion matches no point, or its text is not on exactly one line.
+* The data cannot be merged or hold no point of rtl/.
+
+3 Exclusions
+============
+
+The points left out are listed in dv/coverage/exclusions.txt, one entry
+and reason a line. An entry names a file and a line, a range of lines or
+a text that must occur on exactly one line of the file, which keeps the
+entry on its line when the file is edited above it. The report gives for
+each entry the number of points it removed and how many of them were
+hit, so an unreachable point that was reached shows at once.
+
+Two kinds of point are excluded today. The first is the default item of
+a state machine whose every state has its own item and whose state
+register is reset (nine items in acq, cir, fe, host and rake). The second
+is every point on the lines of an if or case arm that returns from a
+function (eight functions in fe, tx, rake and host). Verilator 5.052 does
+not count such an arm. In a small case, a function called 20 times showed
+0 on each of its returning arms. These arms are
+therefore not measured at all, and whether the tests reach them is not
+known.
+
+4 Results
+=========
+
+The figures below were measured with ``make coverage`` on 20 December
+2026, in a run started at 09:41 UTC, and judged again with ``make
+coverage-report`` once the exclusion list held its present entries. The
+RTL was commit 5359da4 (09:17 UTC) with the uncommitted changes then
+present in the working tree in acq, cir, fp, rake and rx, so the figures
+describe work in progress. The first
+seed of every entry was run, and every seed of an entry with a known
+issue, which is 134 runs of 130 entries. The target took 21 minutes with
+three job slots on the shared 8-core machine at a load average near 80,
+and 40 minutes when every bench was built from scratch. It has not been
+timed on an idle machine.
+
+Coverage by unit, after exclusions, is given in the following table.
+
+=========  ================  ========  ================  ==========
+Unit       Lines hit/total   Line %    Branches hit/all  Branch %
+=========  ================  ========  ================  ==========
+acq        845/880           96.0      315/351           89.7
+cir        574/574           100.0     194/195           99.5
+common     4/4               100.0     2/2               100.0
+fe         425/426           99.8      302/303           99.7
+fp         201/201           100.0     59/59             100.0
+host       454/455           99.8      179/180           99.4
+rake       477/479           99.6      194/196           99.0
+rx         683/683           100.0     266/274           97.1
+tx         629/633           99.4      238/239           99.6
+Total      4292/4335         99.0      1749/1799         97.2
+=========  ================  ========  ================  ==========
+
+Without exclusions the totals are 4301/4374 lines (98.3%) and 1758/1845
+branches (95.3%). Every cover point listed by an entry of top.yaml was
+hit. The target still failed, for the reasons given in section 5.
+
+4.1 Below 90 percent
+--------------------
+
+The only unit under 90% is acq at 89.7% of its branches, and the only
+file is rtl/acq/mub_acq_freq.sv at 89.7% of its lines and 82.4% of its
+branches. Its missed points are given in the following table. They are
+gaps of the tests, not unreachable code, and none of them is excluded.
+
+==================  ===========================================================
+Lines               Not reached because
+==================  ===========================================================
+303 to 310, 436     The refinement count never passed 24 in any run. A
+                    received frame with a longer preamble should reach them.
+415 to 417          No test has a coarse offset beyond the 560 kHz limit, so
+                    the reject path never runs.
+443 to 446          The refined frequency word never saturated.
+479 to 484, 486,    Only carrier-ratio settings of 6 or less, 13 and 16 reach
+487                 this table in the tests, so the items for 7 to 12, 14
+                    and 15 are never selected.
+504 to 507          The drift rate never saturated.
+==================  ===========================================================
+
+5 Failures and gaps
+===================
+
+The run failed on the following, each also reported to the unit's owner:
+
+* acq_noise seed 1 fails on the working-tree acq (no false alarm at three
+  times the noise mean), and passed on the acq built at 09:05.
+* acq_basic_randinit seed 3 fails on a pair's sign decision at -15 dB.
+  Verilator's random stream differs from the simulator's, so this is a
+  frame the simulator has not run.
+
+Both runs are listed in dv/coverage/known_issues.txt, so they add no data
+and do not fail the target, and both stay open as receive-path issues.
+* rtl/common/mub_ram_1p.sv was instantiated by no unit, so no bench built
+  it. The one-port wrapper has since been removed from the design.
+
+The following were not run or are not measured:
+
+* The lists ctrl and targets are not part of the target, because their
+  runs last up to hours. They run in the simulator with ``make test-sim``.
+* Seeds other than the first are not run unless the entry has a known
+  issue. ``COV_SEEDS=all`` runs them.
+* Continuous assignments, expressions and toggles carry no points, so a
+  module of wiring alone (mub_cir, mub_top) shows no figure.
+* The arms excluded as returning from a function are not measured.
+* Runs that failed add no data, so their lines count only when another
+  run reaches them.

@@ -1,0 +1,510 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# run_coverage.py : line, branch and cover-point coverage of the tests
+# ==============================================================================
+"""Only passing runs add data. A run that fails adds none, even when its
+entry carries a known issue."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import threading
+import time
+from collections import defaultdict
+from pathlib import Path
+
+import yaml
+
+ROOT = Path(__file__).resolve().parents[2]
+DEFAULT_LISTS = ["unit_acq", "unit_cir", "unit_fe", "unit_fp", "unit_host",
+                 "unit_rake", "unit_rx", "unit_tx", "top", "integ"]
+DEFAULT_FLAGS = ("--binary --timing --assert --coverage-line --coverage-user "
+                 "--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-initial unique -O2 "
+                 "-MAKEFLAGS OPT_FAST=-O1")
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+WAIVERS = ROOT / "rtl" / "lint_waivers.vlt"
+COVER_LINE = re.compile(r"^cover (\S+) (\d+)\s*$")
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+# ------------------------------------------------------------------------------
+# Test lists
+# ------------------------------------------------------------------------------
+def load_tests(names):
+    tests = []
+    for name in names:
+        path = ROOT / "dv" / "tests" / f"{name}.yaml"
+        if not path.is_file():
+            raise SystemExit(f"coverage: test list {path} is missing")
+        for entry in yaml.safe_load(path.read_text()) or []:
+            entry.setdefault("group", name)
+            tests.append(entry)
+    return tests
+
+
+def expand(text, build):
+    return text.replace("{build}", str(build)).replace("{root}", str(ROOT))
+
+
+def cover_list(test):
+    for arg in test.get("plusargs", []):
+        if str(arg).startswith("+cover="):
+            return [c for c in str(arg)[len("+cover="):].split(",") if c]
+    return []
+
+
+def bench_key(test):
+    return test["top"]
+
+
+# ------------------------------------------------------------------------------
+# Build and run
+# ------------------------------------------------------------------------------
+def build_bench(key, filelist, top, build_root, flags, make_jobs):
+    obj = build_root / "obj" / key
+    obj.mkdir(parents=True, exist_ok=True)
+    log = build_root / "obj" / f"{key}.log"
+
+    # Paths relative to the root keep the command identical between runs, so
+    # Verilator skips a bench whose sources did not change.
+    cmd = shlex.split(os.environ.get("VERILATOR", "verilator")) + shlex.split(flags)
+    cmd += [os.path.relpath(WAIVERS, ROOT), "-F", filelist, "--top-module", top,
+            "-Mdir", os.path.relpath(obj, ROOT), "-j", str(make_jobs), "-o", f"V{key}"]
+    start = time.time()
+    with log.open("w") as out:
+        out.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
+        out.flush()
+        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    binary = obj / f"V{key}"
+    if result.returncode != 0 or not binary.is_file():
+        return key, None, f"build exit {result.returncode} (see {log})", time.time() - start
+    return key, binary, "", time.time() - start
+
+
+def run_one(test, seed, binary, build_root):
+    name = f"{test['name']}_s{seed}"
+    run = build_root / "runs" / name
+    run.mkdir(parents=True, exist_ok=True)
+    data = run / "coverage.dat"
+    if data.exists():
+        data.unlink()
+    log = run / "run.log"
+    start = time.time()
+    with log.open("w") as out:
+        for step in test.get("pre", []):
+            cmd = expand(step, run)
+            out.write(f"$ {cmd}\n")
+            out.flush()
+            result = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out,
+                                    stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                return name, "FAIL", f"pre-step exit {result.returncode}", time.time() - start
+        cmd = [str(binary)] + [expand(str(p), run) for p in test.get("plusargs", [])]
+        cmd += [f"+seed={seed}", f"+verilator+seed+{seed}"]
+        if test.get("randinit"):
+            # Verilator draws the start state of every variable, testbench included
+            cmd += ["+verilator+rand+reset+2"]
+        out.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
+        out.flush()
+        try:
+            result = subprocess.run(cmd, cwd=run, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=test.get("timeout", 900))
+        except subprocess.TimeoutExpired:
+            return name, "FAIL", "wall-clock time-out", time.time() - start
+    text = log.read_text(errors="replace")
+    if result.returncode != 0:
+        return name, "FAIL", f"exit {result.returncode}", time.time() - start
+    if "TEST PASSED" not in text:
+        return name, "FAIL", "no TEST PASSED line", time.time() - start
+    if "TEST FAILED" in text:
+        return name, "FAIL", "TEST FAILED line", time.time() - start
+    if not data.is_file():
+        return name, "FAIL", "no coverage data written", time.time() - start
+    return name, "PASS", "", time.time() - start
+
+
+# ------------------------------------------------------------------------------
+# Coverage data
+# ------------------------------------------------------------------------------
+def parse_spans(text):
+    lines = set()
+    for part in text.split(","):
+        if not part:
+            continue
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_points(path):
+    """Coverage points of rtl/ (macro models left out), merged over instances."""
+    points = {}
+    with open(path, errors="replace") as data:
+        for raw in data:
+            if not raw.startswith("C '"):
+                continue
+            body, _, count = raw.rstrip("\n").rpartition("' ")
+            fields = {}
+            for item in body[3:].split("\x01"):
+                key, sep, value = item.partition("\x02")
+                if sep:
+                    fields[key] = value
+            kind = fields.get("t", "")
+            if kind not in ("line", "branch"):
+                continue
+            source = Path(os.path.normpath(ROOT / fields["f"]))
+            try:
+                rel = source.relative_to(ROOT).as_posix()
+            except ValueError:
+                continue
+            if not rel.startswith("rtl/") or rel.startswith("rtl/macros/"):
+                continue
+            line = int(fields.get("l", "0"))
+            what = fields.get("o", "")
+            key = (rel, line, fields.get("n", ""), what)
+            spans = parse_spans(fields.get("S", str(line))) or {line}
+            hits = int(count)
+            if key in points:
+                points[key]["hits"] += hits
+                points[key]["lines"] |= spans
+            else:
+                points[key] = {"hits": hits, "lines": spans,
+                               "branch": what in BRANCH_KINDS}
+    return points
+
+
+def load_exclusions(path):
+    """Entries are rtl/FILE:LINE, rtl/FILE:FIRST-LAST or rtl/FILE:/TEXT/[+N],
+    then the reason. TEXT must occur on exactly one line of the file, which
+    starts a range of N more lines, so that an entry follows its lines when
+    the lines above them change."""
+    rules = []
+    if not path.is_file():
+        raise SystemExit(f"coverage: exclusion list {path} is missing")
+    pattern = re.compile(r"^(rtl/[^\s:]+):(?:(\d+)(?:-(\d+))?|/(.+?)/(?:\+(\d+))?)\s+(\S.*)$")
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = pattern.match(text)
+        if not match:
+            raise SystemExit(f"coverage: {path.name}:{number}: expected "
+                             f"'rtl/FILE:LINE[-LINE] reason' or 'rtl/FILE:/TEXT/[+N] reason'")
+        source = ROOT / match.group(1)
+        if not source.is_file():
+            raise SystemExit(f"coverage: {path.name}:{number}: no file {match.group(1)}")
+        if match.group(4):
+            found = [n for n, line in enumerate(source.read_text(errors="replace").splitlines(), 1)
+                     if match.group(4) in line]
+            if len(found) != 1:
+                raise SystemExit(f"coverage: {path.name}:{number}: '{match.group(4)}' is on "
+                                 f"{len(found)} lines of {match.group(1)}, not one")
+            low = found[0]
+            high = low + int(match.group(5) or 0)
+        else:
+            low = int(match.group(2))
+            high = int(match.group(3) or low)
+        rules.append({"file": match.group(1), "low": low, "high": high,
+                      "reason": match.group(6), "entry": number, "used": 0,
+                      "hit": 0})
+    return rules
+
+
+def excluded(rules, rel, lines):
+    for rule in rules:
+        if rule["file"] == rel and all(rule["low"] <= n <= rule["high"] for n in lines):
+            return rule
+    return None
+
+
+def tally(points, rules):
+    per_file = defaultdict(lambda: {"lines": {}, "br_total": 0, "br_hit": 0,
+                                    "missed_lines": set(), "missed_branches": []})
+    for (rel, line, _column, what), point in points.items():
+        rule = excluded(rules, rel, point["lines"])
+        if rule:
+            rule["used"] += 1
+            rule["hit"] += 1 if point["hits"] else 0
+            continue
+        entry = per_file[rel]
+        for number in point["lines"]:
+            entry["lines"][number] = entry["lines"].get(number, 0) + point["hits"]
+        if point["branch"]:
+            entry["br_total"] += 1
+            if point["hits"]:
+                entry["br_hit"] += 1
+            else:
+                entry["missed_branches"].append(f"{line}:{what}")
+    for entry in per_file.values():
+        entry["ln_total"] = len(entry["lines"])
+        entry["ln_hit"] = sum(1 for c in entry["lines"].values() if c)
+        entry["missed_lines"] = sorted(n for n, c in entry["lines"].items() if not c)
+    return per_file
+
+
+def earlier_result(run):
+    log = run / "run.log"
+    if not log.is_file():
+        return "FAIL", "not run"
+    text = log.read_text(errors="replace")
+    if "TEST PASSED" in text and "TEST FAILED" not in text and (run / "coverage.dat").is_file():
+        return "PASS", ""
+    return "FAIL", "earlier run failed"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def unit_of(rel):
+    parts = rel.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def ranges(numbers):
+    out = []
+    for number in numbers:
+        if out and number == out[-1][1] + 1:
+            out[-1][1] = number
+        else:
+            out.append([number, number])
+    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in out)
+
+
+# ------------------------------------------------------------------------------
+# Main
+# ------------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--lists", nargs="*", default=DEFAULT_LISTS)
+    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("-j", "--jobs", type=int, default=3)
+    parser.add_argument("--seeds", choices=["first", "all"], default="first")
+    parser.add_argument("--flags", default=os.environ.get("COV_VFLAGS", DEFAULT_FLAGS))
+    parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--only", nargs="*", default=None,
+                        help="run these entries or lists again and keep the data of the others")
+    parser.add_argument("--report-only", action="store_true",
+                        help="judge the data of an earlier run again")
+    args = parser.parse_args()
+
+    build_root = Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
+    rules = load_exclusions(EXCLUSIONS)
+    tests = load_tests(args.lists)
+    # With "first", an entry with a known issue still runs all its seeds, so
+    # that a seed which passes can add its data and cover points
+    runs = [(t, s) for t in tests
+            for s in (t.get("seeds", [1])
+                      if args.seeds == "all" or t.get("known_issue")
+                      else t.get("seeds", [1])[:1])]
+    known = {f"{t['name']}_s{s}": t.get("known_issue") for t, s in runs}
+
+    # Runs that fail only in the coverage simulator, whose random draws differ
+    known_file = ROOT / "dv" / "coverage" / "known_issues.txt"
+    if known_file.exists():
+        for line in known_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                if name in known:
+                    known[name] = known[name] or reason.strip()
+    failures = []
+    results = {}
+
+    # Benches are built one at a time, each taking two of the job slots, and
+    # every bench's runs start as soon as it is built
+    if args.only:
+        runs_now = [(t, s) for t, s in runs
+                    if t["name"] in args.only or t["group"] in args.only]
+    else:
+        runs_now = [] if args.report_only else runs
+    if runs_now:
+        head = subprocess.run(["git", "log", "-1", "--format=%h %cd", "--date=iso"], cwd=ROOT,
+                              stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True)
+        dirty = subprocess.run(["git", "status", "--short", "--", "rtl"], cwd=ROOT,
+                               stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True)
+        changed = [line.split()[-1] for line in dirty.stdout.splitlines() if line.strip()]
+        (build_root / "rtl_state.txt").write_text(
+            f"RTL at commit {head.stdout.strip() or 'unknown'} "
+            f"({time.strftime('%Y-%m-%d %H:%M UTC', time.gmtime())}), "
+            f"{len(changed)} files under rtl/ changed since: {' '.join(changed) or 'none'}\n")
+        benches = {}
+        for test in sorted({id(t): t for t, _ in runs_now}.values(),
+                           key=lambda t: t["group"] in ("top", "integ")):
+            benches.setdefault(bench_key(test), (test["filelist"], test["top"]))
+        slots = threading.Semaphore(args.jobs)
+        build_slots = max(1, min(2, args.jobs))
+
+        def guarded(function, weight, *call):
+            for _ in range(weight):
+                slots.acquire()
+            try:
+                return function(*call)
+            finally:
+                for _ in range(weight):
+                    slots.release()
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + 1) as pool:
+            futures = []
+            for key, (flist, top) in benches.items():
+                key, binary, why, secs = guarded(build_bench, build_slots, key, flist, top,
+                                                 build_root, args.flags, build_slots)
+                mine = [(t, s) for t, s in runs_now if bench_key(t) == key]
+                if binary is None:
+                    print(f"BUILD FAIL {key:39s} {secs:7.1f}s  {why}", flush=True)
+                    for test, seed in mine:
+                        results[f"{test['name']}_s{seed}"] = ("FAIL", "bench did not build")
+                    continue
+                print(f"BUILT {key:44s} {secs:7.1f}s", flush=True)
+                mine.sort(key=lambda r: -r[0].get("timeout", 0))
+                futures += [pool.submit(guarded, run_one, 1, t, s, binary, build_root)
+                            for t, s in mine]
+            for future in concurrent.futures.as_completed(futures):
+                name, status, why, secs = future.result()
+                results[name] = (status, why)
+                label = "KNOWN" if status == "FAIL" and known.get(name) else status
+                print(f"{label:5s} {name:48s} {secs:7.1f}s  {why}", flush=True)
+    for test, seed in runs:
+        name = f"{test['name']}_s{seed}"
+        if name not in results:
+            results[name] = earlier_result(build_root / "runs" / name)
+
+    for name, (status, why) in sorted(results.items()):
+        if status == "FAIL" and not known.get(name):
+            failures.append(f"run {name} failed: {why}")
+
+    # Merge the data of passing runs
+    passed = [n for n, (s, _) in sorted(results.items()) if s == "PASS"]
+    data_files = [str(build_root / "runs" / n / "coverage.dat") for n in passed]
+    merged = build_root / "merged.dat"
+    if not data_files:
+        failures.append("no passing run wrote coverage data")
+    else:
+        cmd = shlex.split(os.environ.get("VERILATOR_COVERAGE", "verilator_coverage"))
+        result = subprocess.run(cmd + ["--write", str(merged)] + data_files,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        if result.returncode != 0 or not merged.is_file():
+            failures.append(f"merge failed: {result.stdout.strip()[-400:]}")
+
+    # Line and branch figures per file and per unit
+    report = []
+    per_file = tally(read_points(merged), rules) if merged.is_file() else {}
+    if merged.is_file() and not per_file:
+        failures.append("merged data holds no point of rtl/")
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    header = f"{'file':44s} {'lines':>13s} {'line %':>7s} {'branches':>11s} {'branch %':>8s}"
+    report += ["Line and branch coverage of rtl/ after exclusions", "", header]
+    for rel in sorted(per_file):
+        entry = per_file[rel]
+        figures = units[unit_of(rel)]
+        figures[0] += entry["ln_hit"]
+        figures[1] += entry["ln_total"]
+        figures[2] += entry["br_hit"]
+        figures[3] += entry["br_total"]
+        report.append(f"{rel:44s} {entry['ln_hit']:6d}/{entry['ln_total']:<6d} "
+                      f"{percent(entry['ln_hit'], entry['ln_total']):7.1f} "
+                      f"{entry['br_hit']:5d}/{entry['br_total']:<5d} "
+                      f"{percent(entry['br_hit'], entry['br_total']):8.1f}")
+    report += ["", f"{'unit':10s} {'lines':>13s} {'line %':>7s} {'branches':>11s} {'branch %':>8s}"]
+    total = [0, 0, 0, 0]
+    for unit in sorted(units):
+        figures = units[unit]
+        total = [a + b for a, b in zip(total, figures)]
+        report.append(f"{unit:10s} {figures[0]:6d}/{figures[1]:<6d} "
+                      f"{percent(figures[0], figures[1]):7.1f} "
+                      f"{figures[2]:5d}/{figures[3]:<5d} {percent(figures[2], figures[3]):8.1f}")
+    line_pct = percent(total[0], total[1])
+    branch_pct = percent(total[2], total[3])
+    report.append(f"{'total':10s} {total[0]:6d}/{total[1]:<6d} {line_pct:7.1f} "
+                  f"{total[2]:5d}/{total[3]:<5d} {branch_pct:8.1f}")
+    raw = [0, 0, 0, 0]
+    for entry in (tally(read_points(merged), []) if merged.is_file() else {}).values():
+        raw = [a + b for a, b in zip(raw, [entry["ln_hit"], entry["ln_total"],
+                                           entry["br_hit"], entry["br_total"]])]
+    report.append(f"{'no excl.':10s} {raw[0]:6d}/{raw[1]:<6d} {percent(raw[0], raw[1]):7.1f} "
+                  f"{raw[2]:5d}/{raw[3]:<5d} {percent(raw[2], raw[3]):8.1f}")
+
+    # A module with procedural code but no point was built by no bench. One
+    # of wiring alone carries no point and is only listed.
+    unseen, wiring = [], []
+    for path in sorted((ROOT / "rtl").rglob("*.sv")):
+        rel = path.relative_to(ROOT).as_posix()
+        text = path.read_text(errors="replace")
+        if rel.startswith("rtl/macros/") or rel in per_file:
+            continue
+        if not re.search(r"^\s*module\s", text, re.M):
+            continue
+        if re.search(r"\b(always|always_ff|always_comb|initial|function|task)\b", text):
+            unseen.append(rel)
+        else:
+            wiring.append(rel)
+    if per_file:
+        report += ["", "Modules of wiring alone (no point): " + (" ".join(wiring) or "none"),
+                   "Modules built by no bench: " + (" ".join(unseen) or "none")]
+        if unseen:
+            failures.append(f"{len(unseen)} modules under rtl/ were built by no bench")
+    if per_file and line_pct < args.goal:
+        failures.append(f"line coverage {line_pct:.1f}% is under {args.goal:.0f}%")
+    if per_file and branch_pct < args.goal:
+        failures.append(f"branch coverage {branch_pct:.1f}% is under {args.goal:.0f}%")
+
+    # Exclusions
+    report += ["", "Exclusions"]
+    for rule in rules:
+        report.append(f"  {rule['file']}:{rule['low']}-{rule['high']}  points {rule['used']}, "
+                      f"hit {rule['hit']}  ({rule['reason']})")
+        if merged.is_file() and per_file and not rule["used"]:
+            failures.append(f"exclusion on line {rule['entry']} matches no point")
+
+    # Cover points of the system testbench
+    listed = defaultdict(list)
+    for test, seed in runs:
+        for point in cover_list(test):
+            listed[point].append(f"{test['name']}_s{seed}")
+    hits = defaultdict(int)
+    for name in passed:
+        log = build_root / "runs" / name / "run.log"
+        for raw in log.read_text(errors="replace").splitlines():
+            match = COVER_LINE.match(raw.strip())
+            if match:
+                hits[match.group(1)] += int(match.group(2))
+    report += ["", "Cover points listed by the tests (counts from passing runs)"]
+    for point in sorted(set(listed) | set(hits)):
+        state = "hit" if hits.get(point) else "MISSED"
+        report.append(f"  {point:36s} {hits.get(point, 0):6d}  {state}"
+                      f"{'' if point in listed else '  (not listed)'}")
+        if point in listed and not hits.get(point):
+            failures.append(f"cover point {point} not hit (listed by {', '.join(listed[point])})")
+
+    # Missed lines and branches
+    report += ["", "Lines and branches not hit"]
+    for rel in sorted(per_file):
+        entry = per_file[rel]
+        if entry["missed_lines"]:
+            report.append(f"  {rel} lines {ranges(entry['missed_lines'])}")
+        if entry["missed_branches"]:
+            report.append(f"  {rel} branches {' '.join(entry['missed_branches'])}")
+
+    # Runs
+    report += ["", "Runs"]
+    for name, (status, why) in sorted(results.items()):
+        label = "KNOWN" if status == "FAIL" and known.get(name) else status
+        report.append(f"  {label:5s} {name:48s} {why}")
+
+    # Which RTL was measured, as recorded when the last runs started
+    state = build_root / "rtl_state.txt"
+    report += ["", state.read_text().strip() if state.is_file() else "RTL state not recorded",
+               f"Seeds: {args.seeds}; lists: {' '.join(args.lists)}"]
+
+    report += ["", "Result: " + ("FAIL" if failures else "PASS")] + [f"  {f}" for f in failures]
+    (build_root / "report.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
