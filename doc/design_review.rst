@@ -82,8 +82,9 @@ The findings of the first review are given in the following table.
        updates, and the pilot loop's frequency state, divided by the
        carrier ratio, corrects the drift rate during header and payload.
      - rake_loop (pilot loop closing the drift), acq_cfo_pos, acq_cfo_neg,
-       integ_offset_limit (+-40 ppm). The longest frame (1,500 octets at
-       rate code 0, 128 pairs) at +-20 ppm has no test yet.
+       integ_offset_limit (+-40 ppm), integ_longest (16 MAC header and
+       1,500 payload octets at rate code 0 behind 128 pairs, devices 40 ppm
+       apart)
    * - 7
      - Drift entered the timestamp three times (tracked SFD index, bin
        steps and an explicit correction), about 1 ns at 40 ppm.

@@ -17,7 +17,7 @@ module tb_integ;
   localparam int  TX           = 0;
   localparam int  RX           = 1;
   localparam int  DEVICES      = 2;
-  localparam int  N_REP        = 16;
+  int             n_rep        = 16;
   localparam int  N_CIR        = 8;
   localparam int  TS_LIMIT     = 32;
   localparam real PREAMBLE_PWR = 100.0;
@@ -327,7 +327,7 @@ module tb_integ;
     logic [31:0] frame_cfg;
     logic [31:0] status;
     logic [31:0] status_next;
-    frame_cfg = {1'b0, 7'(N_CIR), 8'(N_REP), 7'd0, 5'(mhr), 1'b0, 3'(rate)};
+    frame_cfg = {1'b0, 7'(N_CIR), 8'(n_rep), 7'd0, 5'(mhr), 1'b0, 3'(rate)};
     apb_read(dev, REG_STATUS, status);
     apb_write(dev, REG_FRAME_CFG, frame_cfg);
     apb_write(dev, REG_RF_CFG, 32'(carrier2) << 8);
@@ -451,7 +451,7 @@ module tb_integ;
     end else begin
       for (int k = 0; k < LANES; k++) begin
         if (dac_valid[TX][k]) begin
-          if (frame_samples >= 2048 * (N_REP + 8)) begin
+          if (frame_samples >= 2048 * (n_rep + 8)) begin
             longint chip;
             chip = (data_count / 2) % 256;
             data_power += real'(signed'(dac_re[TX][k])) ** 2 + real'(signed'(dac_im[TX][k])) ** 2;
@@ -587,7 +587,7 @@ module tb_integ;
     int n_p;
     n_h = 1 + (8 * mhr + 16 + 23) / 24;
     n_p = (8 * len + 32 + RATE_BITS[rate] - 1) / RATE_BITS[rate];
-    return (2048 * (N_REP + 8) + 4096 * (n_h + n_p)) / 3;
+    return (2048 * (n_rep + 8) + 4096 * (n_h + n_p)) / 3;
   endfunction
 
   task automatic run_frame(int number, int rate, int mhr, int len);
@@ -784,6 +784,7 @@ module tb_integ;
     if (!$value$plusargs("frac=%f", delay_frac)) delay_frac = 0.0;
     if (!$value$plusargs("snr_db=%f", snr_db)) snr_db = 100.0;
     if (!$value$plusargs("ppm=%f", clock_ppm)) clock_ppm = 0.0;
+    if (!$value$plusargs("nrep=%d", n_rep)) n_rep = 16;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("arm_after=%d", arm_after)) arm_after = -8;
     if (!$value$plusargs("carrier2=%d", carrier2)) carrier2 = 13;
