@@ -159,10 +159,12 @@ The run failed on the following, each also reported to the unit's owner:
   Verilator's random stream differs from the simulator's, so this is a
   frame the simulator has not run.
 
-Both runs are listed in dv/coverage/known_issues.txt, so they add no data
-and do not fail the target, and both stay open as receive-path issues.
 * rtl/common/mub_ram_1p.sv was instantiated by no unit, so no bench built
   it. The one-port wrapper has since been removed from the design.
+
+The two acquisition runs are listed in dv/coverage/known_issues.txt, so
+they add no data and do not fail the target, and both stay open as
+receive-path issues.
 
 The following were not run or are not measured:
 
