@@ -224,8 +224,9 @@ Both mappings meet the target. The RTL is about 2.8 dB better than the
 float receiver with its defaults and within 0.2 dB of the float receiver
 that uses both samples of each chip. The comparison with the defaults
 therefore measures a difference in receiver structure rather than the
-fixed-point loss, and which float receiver is meant is an open question to
-the lead architect.
+fixed-point loss. The comparison that the architecture describes, the
+floating-point receiver run on the same channel realisations as the RTL,
+has not been run and stays open.
 
 Two earlier runs on the RTL of 08:33 and 08:45 gave the same curves within
 their sampling error, but lost one 16-QAM frame each to SFD time-outs
