@@ -20,6 +20,7 @@ module tb_integ;
   int             n_rep        = 16;
   localparam int  N_CIR        = 8;
   localparam int  TS_LIMIT     = 32;
+  localparam int  FLAG_CRC_ERR = 2;
   localparam real PREAMBLE_PWR = 100.0;
 
   // Frame list, one entry per frame: rate, MAC header octets, payload octets
@@ -38,6 +39,7 @@ module tb_integ;
   int          carrier2;
   real         det_threshold;
   int          expect_flags;
+  int          max_bit_errors;
   bit          verbose;
   bit          check_ts;
 
@@ -606,6 +608,7 @@ module tb_integ;
     int             limit;
     int             flags;
     int             bit_errors;
+    bit             flagged_errors;
     real            sym_snr;
 
     $display("frame %0d: rate %0d, MAC header %0d, payload %0d octets", number, rate, mhr, len);
@@ -669,10 +672,25 @@ module tb_integ;
 
     // payload, length and checks
     flags = int'(got.trailer[2][15:0]);
+    bit_errors = 0;
+    if (got.data.size() == packet.size())
+      for (int i = 0; i < packet.size(); i++) bit_errors += $countones(got.data[i] ^ packet[i]);
+    flagged_errors = max_bit_errors > 0 && bit_errors > 0 && bit_errors <= max_bit_errors &&
+                     flags == (expect_flags | FLAG_CRC_ERR);
     if (got.keep_error) fail($sformatf("frame %0d: trailer beats malformed", number));
-    if (flags != expect_flags)
-      fail($sformatf("frame %0d: trailer flags %04h, expected %04h", number, flags, expect_flags));
-    if (got.tuser != (expect_flags != 0)) fail($sformatf("frame %0d: TUSER %0b", number, got.tuser));
+    if (flagged_errors) begin
+      $display("frame %0d: %0d payload bit errors, flagged CRC_ERR as required", number,
+               bit_errors);
+      if (crc32(got.data, mhr, len) == crc32(packet, mhr, len))
+        fail($sformatf("frame %0d: CRC_ERR set on a payload whose CRC-32 holds", number));
+      if (!got.tuser) fail($sformatf("frame %0d: CRC_ERR without TUSER", number));
+    end else begin
+      if (flags != expect_flags)
+        fail($sformatf("frame %0d: trailer flags %04h, expected %04h", number, flags,
+                       expect_flags));
+      if (got.tuser != (expect_flags != 0))
+        fail($sformatf("frame %0d: TUSER %0b", number, got.tuser));
+    end
     if (int'(got.trailer[1][18:16]) != rate)
       fail($sformatf("frame %0d: trailer rate %0d", number, got.trailer[1][18:16]));
     if (int'(got.trailer[2][28:24]) != mhr)
@@ -682,9 +700,7 @@ module tb_integ;
     if (got.data.size() != packet.size()) begin
       fail($sformatf("frame %0d: %0d octets received, %0d sent", number, got.data.size(),
                      packet.size()));
-    end else begin
-      bit_errors = 0;
-      for (int i = 0; i < packet.size(); i++) bit_errors += $countones(got.data[i] ^ packet[i]);
+    end else if (!flagged_errors) begin
       for (int i = 0; i < packet.size(); i++)
         if (got.data[i] != packet[i]) begin
           fail($sformatf("frame %0d: octet %0d is %02h, sent %02h, %0d bit errors in the packet",
@@ -790,6 +806,7 @@ module tb_integ;
     if (!$value$plusargs("carrier2=%d", carrier2)) carrier2 = 13;
     if (!$value$plusargs("det_threshold=%f", det_threshold)) det_threshold = 8.0;
     if (!$value$plusargs("expect_flags=%h", expect_flags)) expect_flags = 0;
+    if (!$value$plusargs("max_bit_errors=%d", max_bit_errors)) max_bit_errors = 0;
     verbose  = $test$plusargs("verbose");
     check_ts = !$test$plusargs("no_ts_check");
     void'($urandom(seed));
