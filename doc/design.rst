@@ -104,8 +104,10 @@ cut at the trailer reserve, and the frame's generation.
 3.4 Front end to acquisition and rake
 -------------------------------------
 
-smp carries three derotated samples per clock with FE_W bits per rail and
-the index of lane 0. fectl from acquisition loads a new NCO frequency
+smp carries three derotated samples per clock with FE_W (8) bits per rail
+and the index of lane 0. A rail is four units per ADC step, limited to
++-127, so a full-scale ADC sample of +-31 gives +-124 with no offset or
+rotation. fectl from acquisition loads a new NCO frequency
 (phase continuous) and holds DC removal and the AGC.
 
 3.5 Acquisition to the estimate

@@ -89,8 +89,8 @@ octets is dropped at its start with an error status.
 4 Receive stream
 ================
 
-Every frame that reaches SFD detection leaves as exactly one packet. The
-packet holds the MAC header octets and the payload octets, packed from
+Every frame that reaches SFD detection and reserves its trailer (below)
+leaves as exactly one packet. The packet holds the MAC header octets and the payload octets, packed from
 octet 0 of the first beat, then four trailer words starting on a new
 beat. Octets that pad the last data beat have o_rx_tkeep low. Trailer
 beats have o_rx_tkeep all set. A frame whose header is invalid or fails
@@ -130,6 +130,25 @@ Bit    Name                 Set when
 6      TS_INVALID           the timestamp could not be formed
 =====  ===================  ==================================================
 
+The packets pass through a receive buffer of 512 words of 32 bits. A
+frame reserves four trailer words at SFD detection. The reservation
+succeeds when the free words, less the words already reserved by other
+frames, are at least four and fewer than eight packets are queued or
+reserved. A packet counts as queued from its reservation until the
+output side takes it, which happens when the last beat of the packet
+before it has been accepted, so while i_rx_tready stays low up to eight
+packets wait behind the one being sent. A frame that cannot reserve is
+dropped whole. It leaves no packet and is counted in RX_COUNTS (5.9). Octets are packed four to a
+word, MAC header first, and a full word is written only while the free
+words exceed the reserved words, this frame's own four included. The
+first word that does not fit cuts the packet. No later data word of the
+frame is written and the trailer carries CUT. A partial last word and the
+trailer are written when the frame ends. A packet is sent only when it is
+whole, and the words of the packet being sent become free as they are
+read. A maximal frame (16 + 1,500 octets) takes 383 words with its
+trailer. CRC_ERR is judged on the whole decoded payload, so a cut frame
+whose payload decoded correctly carries CUT alone.
+
 5 Registers
 ===========
 
@@ -144,8 +163,8 @@ end of clock c shows the new value in clock c + 1.
 5.1 Register port
 -----------------
 
-Every access completes with no wait state: PREADY is high in the first
-clock of every access phase. PREADY is low while i_rst_n is low and in the
+Every access but a read of CIR_RE (5.10) completes with no wait state:
+PREADY is high in the first clock of the access phase. PREADY is low while i_rst_n is low and in the
 clock in which it rises, so an access phase in those clocks waits and
 completes in the first clock after reset. PPROT is accepted and ignored.
 PADDR bits 1:0 are ignored.
@@ -155,6 +174,7 @@ changes nothing:
 
 * a read or write of an address that holds no register;
 * a write to a read-only register;
+* a read of CIR_RE while CIR_INFO.VALID is clear;
 * a write to FRAME_CFG or RF_CFG that would leave a frame setting outside
   the range given for it in 5.2.
 
@@ -220,6 +240,10 @@ Offset   Name                  Access  Content
 0x0C0    DET_THRESHOLD         RW      live detection threshold
 0x0C4    FP_CTRL               RW      live first-path settings
 0x0C8    AGC_CTRL              RW      live AGC settings
+0x0D0    CIR_CTRL              RW      channel estimate bin to read (5.10)
+0x0D4    CIR_RE                RO      real part of the bin, captures CIR_IM
+0x0D8    CIR_IM                RO      imaginary part, advances the bin
+0x0DC    CIR_INFO              RO      estimate summary
 =======  ====================  ======  ====================================
 
 The fields are given in the following table. Bits not listed read zero
@@ -267,6 +291,13 @@ AGC_CTRL              29:24    GAIN_MANUAL       20         gain word when the A
 RX_TS_HI              7:0      TS_HI             0          timestamp bits 39:32
 RX_TS_HI              8        TS_INVALID        0          the timestamp could not be formed
 RX_TS_HI              31:16    FP_OFFSET         0          first-path offset ahead of the peak, 1/64 sample
+CIR_CTRL              9:0      BIN               0          next bin to read, 0 to 1,023
+CIR_RE                31:0     RE                0          real part of bin BIN, sign-extended from 24 bits
+CIR_IM                31:0     IM                0          imaginary part captured by the last CIR_RE read
+CIR_INFO              9:0      PEAK_BIN          0          bin of the largest magnitude
+CIR_INFO              22:16    PAIRS             0          pairs accumulated, est.pairs
+CIR_INFO              24       VALID             0          the estimate can be read
+CIR_INFO              25       GROUP             0          the main bank was empty, the group bank is read
 ====================  =======  ================  =========  ==========================================
 
 DET_THRESHOLD is the detection threshold relative to the mean detection
@@ -533,8 +564,42 @@ ERROR       3    RX_CUT          rx_evt.cut
 ------------------
 
 RX_COUNTS holds four saturating 8-bit counters: frames delivered
-(rx_evt.frame_done) in bits 7:0, header errors (rx_evt.hdr_err) in 15:8,
+(rx_evt.frame_done, one for every packet written, header errors
+included) in bits 7:0, header errors (rx_evt.hdr_err) in 15:8,
 false alarms (acq_evt.sfd_timeout) in 23:16 and dropped frames
 (rx_evt.dropped) in 31:24. A write clears the counters whose byte strobes
 are set. An event in the clock of the clearing write leaves that counter
 at one. RX_TS_LO and RX_TS_HI hold the last ts of the first-path unit.
+
+5.10 Channel estimate readout
+-----------------------------
+
+The channel estimate of the last received frame can be read bin by bin.
+Bin b holds the exact integer sum over the accumulated pairs n of
+
+.. code-block:: text
+
+   C_a[P_n - 256 + b] + q_n C_b[P_n + 768 + b]
+
+with C_a, C_b, P_n and q_n as the design description defines them for the
+estimate (section 3.5 there). The rails are 24-bit two's complement. For a
+single path with no noise every bin but the two plateau bins of the path
+is zero, apart from the correlation of the sample quantization.
+
+CIR_INFO.VALID is set when the estimate of a frame with at least one
+accumulated pair has been read out to the first-path unit and the rake,
+which is before the frame's timestamp is reported. It is cleared by reset
+and in the first clock of the next receive frame, when STATUS.STATE shows
+RX_FRAME. PEAK_BIN, PAIRS and GROUP describe the same estimate and change
+only when VALID is set. PAIRS counts the pairs in the bank that is read,
+so with GROUP set it is 1 or 2.
+
+A read of CIR_RE while VALID is set is extended by wait states (PREADY
+low) until the bin arrives, at most 8 clocks after its access phase
+starts. It returns the real part of bin CIR_CTRL.BIN and captures the
+imaginary part of the same bin into CIR_IM. A read of CIR_IM returns that
+capture and advances BIN by one, modulo 1,024, so a loop of CIR_RE and
+CIR_IM reads walks the estimate from any start bin. A read of CIR_RE while
+VALID is clear completes without wait states, with PSLVERR and zero data,
+and captures nothing. A receive frame that starts during the wait states
+of a CIR_RE read does not change the bin that the read returns.

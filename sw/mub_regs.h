@@ -44,6 +44,10 @@
 #define MUB_REG_DET_THRESHOLD           0x0C0u
 #define MUB_REG_FP_CTRL                 0x0C4u
 #define MUB_REG_AGC_CTRL                0x0C8u
+#define MUB_REG_CIR_CTRL                0x0D0u
+#define MUB_REG_CIR_RE                  0x0D4u
+#define MUB_REG_CIR_IM                  0x0D8u
+#define MUB_REG_CIR_INFO                0x0DCu
 
 #define MUB_ID_VALUE                    0x4D554201u
 
@@ -245,5 +249,28 @@
 #define MUB_AGC_BLANK_MASK              0x003F0000u
 #define MUB_AGC_GAIN_MANUAL_SHIFT       24u
 #define MUB_AGC_GAIN_MANUAL_MASK        0x3F000000u
+
+/* -----------------------------------------------------------------------------
+ * Channel estimate readout
+ * ----------------------------------------------------------------------------- */
+/* A CIR_RE read returns the real part of bin BIN and captures the imaginary
+ * part, and the CIR_IM read after it advances BIN. Both rails are 24-bit
+ * values sign-extended to 32 bits. */
+#define MUB_CIR_CTRL_BIN_SHIFT          0u
+#define MUB_CIR_CTRL_BIN_MASK           0x000003FFu
+
+#define MUB_CIR_RE_SHIFT                0u
+#define MUB_CIR_RE_MASK                 0xFFFFFFFFu
+#define MUB_CIR_IM_SHIFT                0u
+#define MUB_CIR_IM_MASK                 0xFFFFFFFFu
+
+#define MUB_CIR_INFO_PEAK_BIN_SHIFT     0u
+#define MUB_CIR_INFO_PEAK_BIN_MASK      0x000003FFu
+#define MUB_CIR_INFO_PAIRS_SHIFT        16u
+#define MUB_CIR_INFO_PAIRS_MASK         0x007F0000u
+#define MUB_CIR_INFO_VALID_SHIFT        24u
+#define MUB_CIR_INFO_VALID_MASK         0x01000000u
+#define MUB_CIR_INFO_GROUP_SHIFT        25u
+#define MUB_CIR_INFO_GROUP_MASK         0x02000000u
 
 #endif /* MUB_REGS_H */

@@ -24,6 +24,7 @@ mub_cir_bank       group and main RAM of one bank with the update pipeline
 mub_cir_mag        magnitude estimate of one bin, five clocks
 mub_cir_sort       top-16 insertion sorter, one tap per clock
 mub_cir_scan       readout sequencer, peak, noise floor, window and fingers
+mub_cir_read       host read port of the bins, estimate summary for CIR_INFO
 =================  ==============================================================
 
 Each bank holds the bins whose index is the bank number modulo 4, in a
@@ -152,7 +153,59 @@ position of the highest set bit of peak_mag, to the right by s when s is
 positive and to the left by -s otherwise, and cut to 16 bits per rail.
 The strongest weight therefore has a magnitude between 2^14 and 2^15.
 
-5 Timing
+5 Host read port
+================
+
+The bins of the last estimate can be read one at a time by the host
+(CIR_CTRL, CIR_RE, CIR_IM and CIR_INFO of the interface specification,
+section 5.10). The port is formed by two structs of mub_pkg, given in the
+following table.
+
+========================  =========  ==========================================
+Field                     Direction  Meaning
+========================  =========  ==========================================
+cir_req.valid             in         one clock, read bin cir_req.bin
+cir_req.bin               in         bin to read, 0 to 1,023
+cir_rsp.readable          out        the estimate can be read (CIR_INFO.VALID)
+cir_rsp.peak_bin          out        est.peak_bin of the readable estimate
+cir_rsp.pairs             out        est.pairs of the readable estimate
+cir_rsp.group             out        the group bank is read
+cir_rsp.valid             out        one clock, cir_rsp.value holds the bin
+cir_rsp.value             out        both rails of the bin, 24 bits each
+========================  =========  ==========================================
+
+readable is set in the clock in which fingers.valid is high, for an
+estimate with est.pairs above zero. peak_bin, pairs and group are taken in
+the same clock and hold until readable is set again. readable is cleared
+by reset and in the clock after tl.frame_start, which is the first clock
+in which the host sequencer shows RX_FRAME. An abort does not clear it.
+
+A request is taken only while readable is set. It reads the bank that the
+last readout used, the main bank or, when that was empty, the group bank.
+Bin b lies in bank b mod 4 at address b div 4. The read runs in the
+stages given in the following table, so the response follows its request
+by exactly 4 clocks. One request can be taken in every clock.
+
+=====  ==============================================================
+Clock  Stage
+=====  ==============================================================
+c      request and readable sampled
+c + 1  RAM read of the bin's bank
+c + 2  RAM data of all four banks registered
+c + 3  bank selected, response registered
+c + 4  cir_rsp.valid and cir_rsp.value
+=====  ==============================================================
+
+While readable is set, the update pipeline and the readout sequencer are
+idle, so the host read shares the banks' read port without arbitration.
+A bank update of a new frame needs a tl.pair after its tl.frame_start and
+then the pair registers of mub_cir_ctrl and mub_cir_map, so a request
+taken in the clock of tl.frame_start, or before it, has made its RAM read
+before the first update and returns the bin of the old estimate. The
+read stages are cleared only by reset. The assertion host_read_alone_a checks that a host
+read never meets a bank update, a bank write or a readout read.
+
+6 Timing
 ========
 
 The unit relies on the timeline as given in the following table, and
@@ -182,13 +235,15 @@ est and fingers are one-clock pulses. The fingers data hold until the next
 estimate starts its readout. An abort (rx_cmd.abort or tl.abort) and
 tl.frame_start clear the estimate at once and nothing is sent for it.
 
-6 Tests
+7 Tests
 =======
 
 The testbench (dv/unit/cir) drives corr and tl directly and computes the
 bins, the summary, the window and the fingers from its own model of
-sections 2 to 4. The tests of ``make test-sim TESTS=unit_cir`` are given
-in the following table.
+sections 2 to 4. After every estimate it reads all 1,024 bins through the
+host read port, from a random start bin with gaps of zero to two clocks,
+and compares them and the summary with the same model. The tests of
+``make test-sim TESTS=unit_cir`` are given in the following table.
 
 ====================  =========================================================
 Test                  Stimulus and check
@@ -205,12 +260,15 @@ cir_late_pulse        cir_step with every tl.pair at P + 120
 cir_groups_randinit   cir_groups from a random initial state of the unit
 cir_settings          N_cir settings 100, 1 and 7, a weak estimate whose weights
                       are shifted left
+cir_readout           reads refused after reset, inside a frame and in the
+                      clock after tl.frame_start, and a new frame that starts
+                      0 to 3 clocks after a read of the old estimate
 ====================  =========================================================
 
 All of them passed in the simulator. The testbench also builds and runs in
 Verilator 5.052 (``--binary --timing``).
 
-7 Known limitations
+8 Known limitations
 ===================
 
 A bin step moves every later group by one sample, so after several steps

@@ -43,6 +43,10 @@ package mub_tb_regs_pkg;
   localparam logic [11:0] REG_DET_THRESHOLD      = 12'h0C0;
   localparam logic [11:0] REG_FP_CTRL            = 12'h0C4;
   localparam logic [11:0] REG_AGC_CTRL           = 12'h0C8;
+  localparam logic [11:0] REG_CIR_CTRL           = 12'h0D0;
+  localparam logic [11:0] REG_CIR_RE             = 12'h0D4;
+  localparam logic [11:0] REG_CIR_IM             = 12'h0D8;
+  localparam logic [11:0] REG_CIR_INFO           = 12'h0DC;
 
   localparam logic [31:0] ID_VALUE               = 32'h4D55_4201;
 
@@ -96,6 +100,13 @@ package mub_tb_regs_pkg;
   localparam int TXS_GEN_LSB      = 8;
   localparam int TXS_OCTETS_LSB   = 16;
   localparam int TXS_COUNT_LSB    = 28;
+
+  // CIR_CTRL and CIR_INFO
+  localparam int CIR_BIN_LSB      = 0;
+  localparam int CIR_PEAK_LSB     = 0;
+  localparam int CIR_PAIRS_LSB    = 16;
+  localparam int CIR_VALID        = 24;
+  localparam int CIR_GROUP        = 25;
 
   // TX results
   localparam int TXR_SENT         = 0;

@@ -6,4 +6,5 @@ mub_cir_bank.sv
 mub_cir_mag.sv
 mub_cir_sort.sv
 mub_cir_scan.sv
+mub_cir_read.sv
 mub_cir.sv

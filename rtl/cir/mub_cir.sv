@@ -12,9 +12,11 @@ module mub_cir
     input  mub_rx_cmd_s  i_rx_cmd,
     input  mub_corr_s    i_corr,
     input  mub_tl_s      i_tl,
+    input  mub_cir_req_s i_cir_req,
     output mub_est_s     o_est,
     output mub_win_s     o_win,
-    output mub_fingers_s o_fingers
+    output mub_fingers_s o_fingers,
+    output mub_cir_rsp_s o_cir_rsp
 );
 
   mub_corr_s                               head;
@@ -37,6 +39,12 @@ module mub_cir
   logic          [ BANKS-1:0][BANK_AW-1:0] rd_addr;
   logic                                    rd_group;
   cplx24_t       [ BANKS-1:0]              rd_data;
+  logic          [ BANKS-1:0]              bank_update;
+
+  logic          [ BANKS-1:0]              scan_rd_en;
+  logic          [ BANKS-1:0][BANK_AW-1:0] scan_rd_addr;
+  logic          [ BANKS-1:0]              host_rd_en;
+  logic          [ BANKS-1:0][BANK_AW-1:0] host_rd_addr;
 
   // ===========================================================================
   // Sign-latency delay
@@ -95,8 +103,17 @@ module mub_cir
         .i_rd_en   (rd_en[bank]),
         .i_rd_addr (rd_addr[bank]),
         .i_rd_group(rd_group),
-        .o_rd_data (rd_data[bank])
+        .o_rd_data (rd_data[bank]),
+        .o_update  (bank_update[bank])
     );
+  end
+
+  // Host reads come only while the banks are idle, so they need no arbitration
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      rd_en[bank]   = scan_rd_en[bank] || host_rd_en[bank];
+      rd_addr[bank] = host_rd_en[bank] ? host_rd_addr[bank] : scan_rd_addr[bank];
+    end
   end
 
   // ===========================================================================
@@ -114,14 +131,33 @@ module mub_cir
       .i_anchor  (scan_anchor),
       .i_step_sum(scan_step_sum),
       .i_step_acc(scan_step_acc),
-      .o_rd_en   (rd_en),
-      .o_rd_addr (rd_addr),
+      .o_rd_en   (scan_rd_en),
+      .o_rd_addr (scan_rd_addr),
       .o_rd_group(rd_group),
       .i_rd_data (rd_data),
       .o_est     (o_est),
       .o_win     (o_win),
       .o_fingers (o_fingers),
       .o_done    (scan_done)
+  );
+
+  // ===========================================================================
+  // Host read port
+  // ===========================================================================
+  mub_cir_read u_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_frame_start(i_tl.frame_start),
+      .i_abort      (abort),
+      .i_done       (scan_done),
+      .i_group      (rd_group),
+      .i_peak_bin   (o_est.peak_bin),
+      .i_pairs      (o_est.pairs),
+      .i_req        (i_cir_req),
+      .o_rd_en      (host_rd_en),
+      .o_rd_addr    (host_rd_addr),
+      .i_rd_data    (rd_data),
+      .o_rsp        (o_cir_rsp)
   );
 
   // ===========================================================================
@@ -135,6 +171,10 @@ module mub_cir
   ) && !$isunknown(
       o_fingers.valid
   ));
+
+  host_read_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (host_rd_en != '0) |-> (scan_rd_en == '0) && (bank_update == '0));
 
   win_after_est_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,7 +13,8 @@ module mub_cir_bank
     input  logic                        i_rd_en,
     input  logic          [BANK_AW-1:0] i_rd_addr,
     input  logic                        i_rd_group,
-    output cplx24_t                     o_rd_data
+    output cplx24_t                     o_rd_data,
+    output logic                        o_update
 );
 
   localparam int WORD_W = $bits(cplx24_t);
@@ -97,6 +98,9 @@ module mub_cir_bank
       b3_main_r <= b2_group_r;
     end
   end
+
+  assign o_update = i_item.valid || b1_item_r.valid || b2_item_r.valid || b3_group_wr_r ||
+                    b3_main_wr_r;
 
   // ===========================================================================
   // Group and main RAMs

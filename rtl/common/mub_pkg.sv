@@ -306,4 +306,22 @@ package mub_pkg;
     logic              stop;
   } mub_rxhdr_s;
 
+  // ---------------------------------------------------------------------------
+  // Channel estimate readout
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic       valid;
+    logic [9:0] bin;
+  } mub_cir_req_s;
+
+  // readable is CIR_INFO.VALID, valid marks the bin of one request
+  typedef struct packed {
+    logic       readable;
+    logic       group;
+    logic [6:0] pairs;
+    logic [9:0] peak_bin;
+    logic       valid;
+    cplx24_t    value;
+  } mub_cir_rsp_s;
+
 endpackage

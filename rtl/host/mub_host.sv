@@ -35,6 +35,10 @@ module mub_host
     input  mub_rx_evt_s  i_rx_evt,
     input  mub_ts_s      i_ts,
 
+    // Channel estimate readout
+    output mub_cir_req_s o_cir_req,
+    input  mub_cir_rsp_s i_cir_rsp,
+
     // RF control
     output logic o_ant_sel,
     output logic o_rf_tx_en,
@@ -106,6 +110,8 @@ module mub_host
       .i_acq_evt  (i_acq_evt),
       .i_rx_evt   (i_rx_evt),
       .i_ts       (i_ts),
+      .i_cir_rsp  (i_cir_rsp),
+      .o_cir_req  (o_cir_req),
       .o_shadow   (shadow),
       .o_live     (o_live),
       .o_times    (times),

@@ -34,7 +34,9 @@ module mub_host_regs
     input mub_rx_evt_s                 i_rx_evt,
     /* verilator lint_on UNUSEDSIGNAL */
     input mub_ts_s                     i_ts,
+    input mub_cir_rsp_s                i_cir_rsp,
 
+    output mub_cir_req_s    o_cir_req,
     output mub_cfg_s        o_shadow,
     output mub_live_s       o_live,
     output mub_host_times_s o_times,
@@ -54,6 +56,9 @@ module mub_host_regs
   logic        addr_valid;
   logic        addr_writable;
   logic        cfg_refused;
+  logic        cir_re_sel;
+  logic        cir_re_refused;
+  logic        cir_re_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_of_reset_r <= 1'b0;
@@ -64,7 +69,7 @@ module mub_host_regs
   assign access = i_psel && i_penable && i_rst_n && out_of_reset_r;
   assign addr = {i_paddr[11:2], 2'b00};
   assign wr_en = access && i_pwrite && addr_valid && addr_writable && !cfg_refused;
-  assign rd_en = access && !i_pwrite && addr_valid;
+  assign rd_en = access && !i_pwrite && addr_valid && !cir_re_hold && !cir_re_refused;
   assign strb_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
   assign wdata_masked = i_pwdata & strb_mask;
 
@@ -78,13 +83,13 @@ module mub_host_regs
       REG_ID, REG_STATUS, REG_TIME_LO, REG_TIME_HI, REG_RX_TS_LO, REG_RX_TS_HI,
       REG_TXS_INFO, REG_TXS_TIME_LO, REG_TXS_TIME_HI, REG_TXS_ANT_TIME_LO,
       REG_TXS_ANT_TIME_HI, REG_ACT_FRAME_CFG, REG_ACT_RF_CFG, REG_ACT_ANT_DELAY,
-      REG_ACT_LISTEN_TIMEOUT, REG_ACT_TURNAROUND:
+      REG_ACT_LISTEN_TIMEOUT, REG_ACT_TURNAROUND, REG_CIR_RE, REG_CIR_IM, REG_CIR_INFO:
       addr_writable = 1'b0;
       REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERROR, REG_TIME_LOAD_LO,
       REG_TIME_LOAD_HI, REG_TX_TIME_LO, REG_TX_TIME_HI, REG_COMMIT_TIME_LO,
       REG_COMMIT_TIME_HI, REG_RX_COUNTS, REG_TXS_POP, REG_FRAME_CFG, REG_RF_CFG,
       REG_ANT_DELAY, REG_LISTEN_TIMEOUT, REG_TURNAROUND, REG_DET_THRESHOLD,
-      REG_FP_CTRL, REG_AGC_CTRL:
+      REG_FP_CTRL, REG_AGC_CTRL, REG_CIR_CTRL:
       addr_writable = 1'b1;
       default: addr_valid = 1'b0;
     endcase
@@ -380,6 +385,72 @@ module mub_host_regs
   end
 
   // ===========================================================================
+  // Channel estimate readout
+  // ===========================================================================
+  localparam bit [31:0] CIR_BIN_MASK = field_mask(CIR_CTRL_BIN_LSB, CIR_CTRL_BIN_W);
+
+  logic                      cir_re_issue;
+  logic                      cir_re_done;
+  logic                      cir_im_rd;
+  logic                      cir_ctrl_wr;
+  logic                      cir_wait_r;
+  logic [CIR_CTRL_BIN_W-1:0] cir_bin_r;
+  logic [CIR_CTRL_BIN_W-1:0] cir_bin_merged;
+  logic [              31:0] cir_im_r;
+  logic [              31:0] cir_info_word;
+
+  // A CIR_RE read waits from its first access clock until the bin arrives
+  assign cir_re_sel = access && !i_pwrite && (addr == REG_CIR_RE);
+  assign cir_re_refused = cir_re_sel && !cir_wait_r && !i_cir_rsp.readable;
+  assign cir_re_issue = cir_re_sel && !cir_wait_r && i_cir_rsp.readable;
+  assign cir_re_done = cir_re_sel && cir_wait_r && i_cir_rsp.valid;
+  assign cir_re_hold = cir_re_sel && !cir_re_refused && !cir_re_done;
+  assign cir_im_rd = access && !i_pwrite && (addr == REG_CIR_IM);
+  assign cir_ctrl_wr = wr_hit(addr, REG_CIR_CTRL, wr_en);
+  assign cir_bin_merged = CIR_CTRL_BIN_W'(merge(
+      32'(cir_bin_r) << CIR_CTRL_BIN_LSB, strb_mask & CIR_BIN_MASK, i_pwdata
+  ) >> CIR_CTRL_BIN_LSB);
+
+  function automatic logic [31:0] bin_word(input logic [CIR_W-1:0] rail);
+    return {{(32 - CIR_W) {rail[CIR_W-1]}}, rail};
+  endfunction
+
+  assign o_cir_req.valid = cir_re_issue;
+  assign o_cir_req.bin   = cir_bin_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cir_wait_r <= 1'b0;
+      cir_bin_r  <= '0;
+      cir_im_r   <= '0;
+    end else begin
+      if (cir_re_issue) begin
+        cir_wait_r <= 1'b1;
+      end else if (i_cir_rsp.valid) begin
+        cir_wait_r <= 1'b0;
+      end
+
+      if (cir_ctrl_wr) begin
+        cir_bin_r <= cir_bin_merged;
+      end else if (cir_im_rd) begin
+        cir_bin_r <= cir_bin_r + 1'b1;
+      end
+
+      if (cir_re_done) begin
+        cir_im_r[CIR_IM_LSB+:CIR_IM_W] <= bin_word(i_cir_rsp.value.im);
+      end
+    end
+  end
+
+  always_comb begin
+    cir_info_word                                             = '0;
+    cir_info_word[CIR_INFO_PEAK_BIN_LSB+:CIR_INFO_PEAK_BIN_W] = i_cir_rsp.peak_bin;
+    cir_info_word[CIR_INFO_PAIRS_LSB+:CIR_INFO_PAIRS_W]       = i_cir_rsp.pairs;
+    cir_info_word[CIR_INFO_VALID_BIT]                         = i_cir_rsp.readable;
+    cir_info_word[CIR_INFO_GROUP_BIT]                         = i_cir_rsp.group;
+  end
+
+  // ===========================================================================
   // Read data
   // ===========================================================================
   logic [TIME_HI_W-1:0] time_hi_snap_r;
@@ -486,6 +557,13 @@ module mub_host_regs
       REG_DET_THRESHOLD:      rdata = det_threshold_r;
       REG_FP_CTRL:            rdata = fp_ctrl_r;
       REG_AGC_CTRL:           rdata = agc_ctrl_r;
+      REG_CIR_CTRL:           rdata = 32'(cir_bin_r) << CIR_CTRL_BIN_LSB;
+      REG_CIR_RE: begin
+        rdata                       = '0;
+        rdata[CIR_RE_LSB+:CIR_RE_W] = bin_word(i_cir_rsp.value.re);
+      end
+      REG_CIR_IM:             rdata = cir_im_r;
+      REG_CIR_INFO:           rdata = cir_info_word;
       default:                rdata = 32'd0;
     endcase
   end
@@ -493,9 +571,10 @@ module mub_host_regs
   // ===========================================================================
   // APB response
   // ===========================================================================
-  assign o_pready  = access;
-  assign o_pslverr = access && (!addr_valid || (i_pwrite && !addr_writable) || cfg_refused);
-  assign o_prdata  = rd_en ? rdata : 32'd0;
+  assign o_pready = access && !cir_re_hold;
+  assign o_pslverr = access && (!addr_valid || (i_pwrite && !addr_writable) || cfg_refused ||
+                                cir_re_refused);
+  assign o_prdata = rd_en ? rdata : 32'd0;
 
   // ===========================================================================
   // Assertions
@@ -514,6 +593,13 @@ module mub_host_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_cfg_in_range(
       o_shadow.rate, o_shadow.mhr_len, o_shadow.n_rep, o_shadow.n_cir
   ));
+  a_cir_wait_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (access && !o_pready) [* 8] |=> o_pready);
+  a_cir_bin_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cir_rsp.valid |-> cir_wait_r);
+  a_cir_issue_readable :
+  assert property (@(posedge i_clk) o_cir_req.valid |-> i_cir_rsp.readable && !o_pready);
   a_rf_cfg_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ratio_in_range(o_shadow.carrier_ratio2));
 

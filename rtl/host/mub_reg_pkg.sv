@@ -45,6 +45,10 @@ package mub_reg_pkg;
   localparam logic [11:0] REG_DET_THRESHOLD = 12'h0C0;
   localparam logic [11:0] REG_FP_CTRL = 12'h0C4;
   localparam logic [11:0] REG_AGC_CTRL = 12'h0C8;
+  localparam logic [11:0] REG_CIR_CTRL = 12'h0D0;
+  localparam logic [11:0] REG_CIR_RE = 12'h0D4;
+  localparam logic [11:0] REG_CIR_IM = 12'h0D8;
+  localparam logic [11:0] REG_CIR_INFO = 12'h0DC;
 
   localparam logic [31:0] ID_VALUE = 32'h4D55_4201;
 
@@ -175,6 +179,24 @@ package mub_reg_pkg;
   localparam int AGC_BLANK_W = 6;
   localparam int AGC_GAIN_MANUAL_LSB = 24;
   localparam int AGC_GAIN_MANUAL_W = 6;
+
+  // CIR_CTRL
+  localparam int CIR_CTRL_BIN_LSB = 0;
+  localparam int CIR_CTRL_BIN_W = 10;
+
+  // CIR_RE and CIR_IM
+  localparam int CIR_RE_LSB = 0;
+  localparam int CIR_RE_W = 32;
+  localparam int CIR_IM_LSB = 0;
+  localparam int CIR_IM_W = 32;
+
+  // CIR_INFO
+  localparam int CIR_INFO_PEAK_BIN_LSB = 0;
+  localparam int CIR_INFO_PEAK_BIN_W = 10;
+  localparam int CIR_INFO_PAIRS_LSB = 16;
+  localparam int CIR_INFO_PAIRS_W = 7;
+  localparam int CIR_INFO_VALID_BIT = 24;
+  localparam int CIR_INFO_GROUP_BIT = 25;
 
   // ---------------------------------------------------------------------------
   // Frame setting limits

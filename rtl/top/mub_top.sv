@@ -69,6 +69,8 @@ module mub_top
   mub_ts_s           ts;
   mub_sym_s          sym;
   mub_rxhdr_s        rxhdr;
+  mub_cir_req_s      cir_req;
+  mub_cir_rsp_s      cir_rsp;
 
   // ===========================================================================
   // Host
@@ -96,6 +98,8 @@ module mub_top
     .i_acq_evt  (acq_evt),
     .i_rx_evt   (rx_evt),
     .i_ts       (ts),
+    .o_cir_req  (cir_req),
+    .i_cir_rsp  (cir_rsp),
     .o_ant_sel  (o_ant_sel),
     .o_rf_tx_en (o_rf_tx_en),
     .o_rf_rx_en (o_rf_rx_en)
@@ -159,9 +163,11 @@ module mub_top
     .i_rx_cmd  (rx_cmd),
     .i_corr    (corr),
     .i_tl      (tl),
+    .i_cir_req (cir_req),
     .o_est     (est),
     .o_win     (win),
-    .o_fingers (fingers)
+    .o_fingers (fingers),
+    .o_cir_rsp (cir_rsp)
   );
 
   mub_fp u_fp (

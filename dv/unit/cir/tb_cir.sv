@@ -12,6 +12,7 @@ module tb_cir;
   int pulse_lag = 60;
   localparam int WATCHDOG = 400_000;
   localparam int MAX_PAIRS = 96;
+  localparam int READ_LATENCY = 4;
 
   // Golay seed of the air interface specification, section 2.1
   localparam int SEED_DELAY[9] = '{1, 8, 2, 32, 4, 64, 16, 128, 256};
@@ -26,6 +27,8 @@ module tb_cir;
   mub_est_s     est;
   mub_win_s     win;
   mub_fingers_s fingers;
+  mub_cir_req_s cir_req;
+  mub_cir_rsp_s cir_rsp;
 
   always #1.5024 clk = ~clk;
 
@@ -36,9 +39,11 @@ module tb_cir;
       .i_rx_cmd (rx_cmd),
       .i_corr   (corr),
       .i_tl     (tl),
+      .i_cir_req(cir_req),
       .o_est    (est),
       .o_win    (win),
-      .o_fingers(fingers)
+      .o_fingers(fingers),
+      .o_cir_rsp(cir_rsp)
   );
 
   // ===========================================================================
@@ -78,6 +83,7 @@ module tb_cir;
   int           exp_step_sum;
   int           exp_step_acc;
   longint       exp_place         [MAX_PAIRS];
+  int           exp_peak_bin;
 
   // Observed results
   mub_est_s     got_est;
@@ -467,6 +473,7 @@ module tb_cir;
       end
       if (b < 128) noise_sum += mags[b];
     end
+    exp_peak_bin = peak_bin;
     check_eq({name, " peak_bin"}, got_est.peak_bin, peak_bin);
     check_eq({name, " peak_mag"}, got_est.peak_mag, peak_mag);
     check_eq({name, " after_mag"}, got_est.after_mag, mags[(peak_bin+1)%1024]);
@@ -498,6 +505,86 @@ module tb_cir;
       check_eq($sformatf("%s finger %0d im", name, f), longint'(got_fingers.f[f].tap.im),
                longint'(shortint'(want_im)));
     end
+  endtask
+
+  // ===========================================================================
+  // Bin readout
+  // ===========================================================================
+  // Every request is logged with the bin it must return, or with no
+  // response when it was sent while the estimate was not readable.
+  typedef struct {
+    longint cycle;
+    int     bin;
+    longint re;
+    longint im;
+  } read_t;
+
+  read_t  reads_sent      [$];
+  longint readable_seen_at = -1;
+
+  task automatic send_read(input int bin, input int delay = 0);
+    repeat (delay) @(negedge clk);
+    @(negedge clk);
+    cir_req.valid = 1'b1;
+    cir_req.bin   = 10'(bin);
+    reads_sent.push_back('{cycle: cycle, bin: bin, re: exp_bin_re[bin], im: exp_bin_im[bin]});
+    @(negedge clk);
+    cir_req = '0;
+  endtask
+
+  // The checker of the responses runs on its own, in request order
+  always @(posedge clk) begin
+    if (rst_n && cir_rsp.valid) begin
+      read_t expected;
+      if (reads_sent.size() == 0) begin
+        fail($sformatf("read response at cycle %0d with no read outstanding", cycle));
+      end else begin
+        expected = reads_sent.pop_front();
+        check_eq($sformatf("bin %0d re", expected.bin), longint'(cir_rsp.value.re), expected.re);
+        check_eq($sformatf("bin %0d im", expected.bin), longint'(cir_rsp.value.im), expected.im);
+        check_eq($sformatf("bin %0d latency", expected.bin), cycle - expected.cycle,
+                 READ_LATENCY);
+      end
+    end
+    if (rst_n && fingers.valid && cir_rsp.readable) begin
+      readable_seen_at = cycle;
+    end
+  end
+
+  task automatic drain_reads(input string name);
+    repeat (12) @(posedge clk);
+    check_eq({name, " reads left unanswered"}, reads_sent.size(), 0);
+    reads_sent.delete();
+  endtask
+
+  // A refused read must leave no response at all
+  task automatic check_refused(input string name);
+    int pending;
+    pending = reads_sent.size();
+    send_read(int'($urandom_range(0, 1023)));
+    repeat (12) @(posedge clk);
+    check_eq({name, " refused read answered"}, reads_sent.size(), pending + 1);
+    void'(reads_sent.pop_back());
+  endtask
+
+  // Every bin, from a random start, with gaps of zero to two clocks
+  task automatic check_readout(input string name);
+    int start;
+    check_eq({name, " readable"}, cir_rsp.readable, exp_pairs != 0);
+    if (exp_pairs == 0) begin
+      check_refused({name, " empty estimate"});
+      return;
+    end
+    check_eq({name, " readable with fingers"}, readable_seen_at >= 0, 1);
+    check_eq({name, " info peak_bin"}, cir_rsp.peak_bin, exp_peak_bin);
+    check_eq({name, " info pairs"}, cir_rsp.pairs, exp_pairs);
+    check_eq({name, " info group"}, cir_rsp.group, exp_empty);
+    start = $urandom_range(0, 1023);
+    for (int k = 0; k < 1024; k++) begin
+      send_read((start + k) % 1024, (k % 7 == 3) ? int'($urandom_range(0, 2)) : 0);
+    end
+    drain_reads(name);
+    readable_seen_at = -1;
   endtask
 
   // ===========================================================================
@@ -536,6 +623,7 @@ module tb_cir;
     drive_frame();
     wait_results();
     check_results(name);
+    check_readout(name);
     finish_frame();
   endtask
 
@@ -634,6 +722,7 @@ module tb_cir;
     repeat (3000) @(posedge clk);
     check_eq("aborted frame est count", got_est_count, 0);
     check_eq("aborted frame fingers count", got_fingers_count, 0);
+    check_eq("aborted frame readable", cir_rsp.readable, 0);
     finish_frame();
     test_groups(8, 3000);
   endtask
@@ -651,8 +740,84 @@ module tb_cir;
     drive_frame(-1, 1'b0, 4);
     wait_results();
     check_results("sfd_first");
+    check_readout("sfd_first");
     finish_frame();
     test_groups(2, 3000);
+  endtask
+
+  // Reads refused out of an estimate, and frames that start behind a read
+  task automatic test_readout();
+    path_t  paths[$];
+    int     bin;
+    int     lead_clocks [4] = '{3, 2, 1, 0};
+    read_t  in_flight;
+
+    check_eq("readable after reset", cir_rsp.readable, 0);
+    check_refused("after reset");
+    test_groups(8, 3000);
+
+    paths.push_back('{delay: 0.0, amp_re: 20000, amp_im: -11000});
+    paths.push_back('{delay: 4.0, amp_re: -7000, amp_im: 5000});
+    foreach (lead_clocks[index]) begin
+      bin = (index == 0) ? exp_peak_bin : int'($urandom_range(0, 1023));
+      in_flight = '{cycle: 0, bin: bin, re: exp_bin_re[bin], im: exp_bin_im[bin]};
+
+      // The next frame's model replaces the expected bins, so the read keeps its own
+      setup_frame(14, 2, 8);
+      make_synthetic(real'(span_start + 3000), 0.0, paths, 3000);
+      make_timeline(real'(span_start + 3000), 0.0);
+      run_model();
+      fork
+        begin
+          send_read(bin);
+          reads_sent[$].re = in_flight.re;
+          reads_sent[$].im = in_flight.im;
+        end
+        begin
+          repeat (lead_clocks[index]) @(negedge clk);
+          drive_frame();
+        end
+        begin
+          // Still readable in the clock of the frame start, cleared in the next
+          repeat (lead_clocks[index]) @(posedge clk);
+          #0.1;
+          check_eq($sformatf("readable in the frame start clock, lead %0d", lead_clocks[index]),
+                   cir_rsp.readable, 1);
+          @(posedge clk);
+          #0.1;
+          check_eq($sformatf("readable after frame start, lead %0d", lead_clocks[index]),
+                   cir_rsp.readable, 0);
+          repeat (12) @(posedge clk);
+          check_eq($sformatf("read ahead of frame start answered, lead %0d", lead_clocks[index]),
+                   reads_sent.size(), 0);
+          repeat (2000) @(posedge clk);
+          check_refused($sformatf("inside frame, lead %0d", lead_clocks[index]));
+        end
+      join
+      wait_results();
+      check_results($sformatf("frame behind a read, lead %0d", lead_clocks[index]));
+      check_readout($sformatf("frame behind a read, lead %0d", lead_clocks[index]));
+      finish_frame();
+    end
+
+    // A read in the clock after the frame start is refused
+    setup_frame(14, 2, 8);
+    make_synthetic(real'(span_start + 3000), 0.0, paths, 3000);
+    make_timeline(real'(span_start + 3000), 0.0);
+    run_model();
+    fork
+      drive_frame();
+      begin
+        send_read(0, 1);
+        repeat (12) @(posedge clk);
+        check_eq("read after frame start answered", reads_sent.size(), 1);
+        reads_sent.delete();
+      end
+    join
+    wait_results();
+    check_results("frame after a refused read");
+    check_readout("frame after a refused read");
+    finish_frame();
   endtask
 
   // ===========================================================================
@@ -665,7 +830,8 @@ module tb_cir;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("lag=%d", pulse_lag));
     clear_inputs();
-    cfg = '0;
+    cfg     = '0;
+    cir_req = '0;
     build_golay();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -688,6 +854,7 @@ module tb_cir;
         test_abort(1'b1);
         test_sfd_first();
       end
+      "readout": test_readout();
       "step": begin
         test_step(150.0e-6, 1'b0);
         test_step(-150.0e-6, 1'b0);

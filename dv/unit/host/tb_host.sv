@@ -39,6 +39,8 @@ module tb_host;
   mub_acq_evt_s              acq_evt = '0;
   mub_rx_evt_s               rx_evt = '0;
   mub_ts_s                   ts = '0;
+  mub_cir_req_s              cir_req;
+  mub_cir_rsp_s              cir_rsp = '0;
   logic                      ant_sel;
   logic                      rf_tx_en;
   logic                      rf_rx_en;
@@ -68,6 +70,8 @@ module tb_host;
       .i_acq_evt (acq_evt),
       .i_rx_evt  (rx_evt),
       .i_ts      (ts),
+      .o_cir_req (cir_req),
+      .i_cir_rsp (cir_rsp),
       .o_ant_sel (ant_sel),
       .o_rf_tx_en(rf_tx_en),
       .o_rf_rx_en(rf_rx_en)
@@ -331,6 +335,47 @@ module tb_host;
     end
   end
 
+
+  // ===========================================================================
+  // Channel estimate model
+  // ===========================================================================
+  // A request seen at the end of clock c is answered in clock c + cir_latency
+  int cir_latency = 4;
+  int cir_due = -1;
+  int cir_requests = 0;
+  logic [9:0] cir_req_bin;
+
+  function automatic logic signed [23:0] model_rail(input int bin, input bit im);
+    int value;
+    value = (bin * 40503 + (im ? 7_777_777 : 1_234_567)) % (1 << 24);
+    return 24'(value - (1 << 23));
+  endfunction
+
+  function automatic logic [31:0] model_word(input int bin, input bit im);
+    return 32'(signed'(model_rail(bin, im)));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cir_due = -1;
+    end else if (cir_req.valid) begin
+      cir_requests++;
+      check(cir_rsp.readable, "bin request while the estimate is not readable");
+      check(cir_due < 0, "bin request with one outstanding");
+      cir_due     = cyc + cir_latency;
+      cir_req_bin = cir_req.bin;
+    end
+  end
+
+  always @(negedge clk) begin
+    cir_rsp.valid = 1'b0;
+    if (rst_n && cir_due >= 0 && cyc == cir_due) begin
+      cir_rsp.valid    = 1'b1;
+      cir_rsp.value.re = model_rail(int'(cir_req_bin), 1'b0);
+      cir_rsp.value.im = model_rail(int'(cir_req_bin), 1'b1);
+      cir_due          = -1;
+    end
+  end
 
   // ===========================================================================
   // Receive event drivers
@@ -2068,6 +2113,224 @@ module tb_host;
   endtask
 
   // ===========================================================================
+  // Test: channel estimate readout
+  // ===========================================================================
+  // Read with the count of wait states, from the first access clock
+  task automatic cir_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                            output int waits);
+    int first;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    first   = cyc;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      check(prdata == 32'd0 && !pslverr, "read data or PSLVERR during wait states");
+    end
+    rdata = prdata;
+    err   = pslverr;
+    waits = cyc - first;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic cir_read(input logic [11:0] addr, input logic [31:0] expected,
+                          input bit expect_err, input int expect_waits, input string what);
+    logic [31:0] data;
+    bit          err;
+    int          waits;
+    cir_access(1'b0, addr, 32'd0, 4'h0, data, err, waits);
+    check(err == expect_err && data == expected && waits == expect_waits, $sformatf(
+          "%s: data 0x%08h PSLVERR %0b after %0d wait states, expected 0x%08h %0b %0d", what,
+          data, err, waits, expected, expect_err, expect_waits));
+  endtask
+
+  function automatic logic [31:0] info_word(input int peak_bin, input int pairs, input bit valid,
+                                            input bit group);
+    return 32'(peak_bin) | (32'(pairs) << 16) | (32'(valid) << 24) | (32'(group) << 25);
+  endfunction
+
+  task automatic set_estimate(input bit readable, input int peak_bin, input int pairs,
+                              input bit group);
+    @(negedge clk);
+    cir_rsp.readable = readable;
+    cir_rsp.peak_bin = 10'(peak_bin);
+    cir_rsp.pairs    = 7'(pairs);
+    cir_rsp.group    = group;
+  endtask
+
+  task automatic test_cir();
+    logic [31:0] data;
+    logic [31:0] bin_model;
+    logic [31:0] value;
+    logic [ 3:0] strb;
+    int          requests;
+    int          k;
+
+    $display("test_cir");
+
+    // Reset values, estimate not readable
+    cir_read(A_CIR_CTRL, 32'h0, 1'b0, 0, "CIR_CTRL reset");
+    cir_read(A_CIR_IM, 32'h0, 1'b0, 0, "CIR_IM reset");
+    cir_read(A_CIR_INFO, 32'h0, 1'b0, 0, "CIR_INFO reset");
+    rd_check(A_CIR_CTRL, 32'h1, "CIR_IM read advances BIN");
+    wr(A_CIR_CTRL, 32'h0);
+
+    // Refused while not readable: no wait, zero data, no capture, BIN kept
+    requests = cir_requests;
+    cir_read(A_CIR_RE, 32'h0, 1'b1, 0, "CIR_RE while not readable");
+    check(cir_requests == requests, "no bin request while not readable");
+    rd_check(A_CIR_CTRL, 32'h0, "BIN after a refused CIR_RE");
+    for (int i = 1; i < 4; i++) wr(A_CIR_CTRL + 12'(4 * i), 32'hFFFF_FFFF, 4'hF, 1'b1);
+
+    // Summary fields
+    set_estimate(1'b1, 10'h2A5, 7'h3C, 1'b1);
+    cir_read(A_CIR_INFO, info_word(10'h2A5, 7'h3C, 1'b1, 1'b1), 1'b0, 0, "CIR_INFO group");
+    set_estimate(1'b1, 10'h3FF, 7'h7F, 1'b0);
+    cir_read(A_CIR_INFO, info_word(10'h3FF, 7'h7F, 1'b1, 1'b0), 1'b0, 0, "CIR_INFO main");
+
+    // Byte strobes of CIR_CTRL
+    bin_model = 32'h0;
+    for (int i = 0; i < 16; i++) begin
+      value = $urandom;
+      strb  = 4'(i);
+      wr(A_CIR_CTRL, value, strb);
+      bin_model = strobed(bin_model, value, strb) & 32'h3FF;
+      rd_check(A_CIR_CTRL, bin_model, $sformatf("CIR_CTRL under strobes %04b", strb));
+    end
+
+    // Wait states follow the bin latency, other registers wait none
+    for (int latency = 1; latency <= 8; latency++) begin
+      k = $urandom_range(0, 1023);
+      cir_latency = latency;
+      wr(A_CIR_CTRL, 32'(k));
+      requests = cir_requests;
+      cir_read(A_CIR_RE, model_word(k, 1'b0), 1'b0, latency, $sformatf(
+               "CIR_RE of bin %0d, latency %0d", k, latency));
+      check(cir_requests == requests + 1, "one bin request per CIR_RE read");
+      cir_read(A_CIR_IM, model_word(k, 1'b1), 1'b0, 0, "CIR_IM after CIR_RE");
+      cir_read(A_CIR_CTRL, 32'((k + 1) % 1024), 1'b0, 0, "BIN after CIR_IM");
+      cir_read(A_CIR_IM, model_word(k, 1'b1), 1'b0, 0, "second CIR_IM returns the capture");
+      cir_read(A_ID, 32'h4D55_4201, 1'b0, 0, "ID with the estimate readable");
+    end
+    cir_latency = 4;
+
+    // Walk across the wrap of BIN
+    wr(A_CIR_CTRL, 32'd1021);
+    for (int i = 0; i < 5; i++) begin
+      k = (1021 + i) % 1024;
+      cir_read(A_CIR_RE, model_word(k, 1'b0), 1'b0, 4, $sformatf("walk CIR_RE bin %0d", k));
+      cir_read(A_CIR_IM, model_word(k, 1'b1), 1'b0, 0, $sformatf("walk CIR_IM bin %0d", k));
+    end
+    rd_check(A_CIR_CTRL, 32'd2, "BIN after the wrap from 1,023");
+
+    // The estimate goes away during the wait: the read still completes
+    wr(A_CIR_CTRL, 32'd77);
+    cir_latency = 6;
+    fork
+      cir_read(A_CIR_RE, model_word(77, 1'b0), 1'b0, 6, "CIR_RE across a frame start");
+      begin
+        to_clock(cyc + 3);
+        cir_rsp.readable = 1'b0;
+      end
+    join
+    cir_read(A_CIR_IM, model_word(77, 1'b1), 1'b0, 0, "CIR_IM after a frame start");
+    cir_read(A_CIR_RE, 32'h0, 1'b1, 0, "CIR_RE after the frame start");
+    cir_read(A_CIR_IM, model_word(77, 1'b1), 1'b0, 0, "refused CIR_RE captured nothing");
+    cir_latency = 4;
+
+    // Reset in the wait states of a read
+    set_estimate(1'b1, 10'h100, 7'd8, 1'b0);
+    wr(A_CIR_CTRL, 32'd300);
+    cir_latency = 8;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = A_CIR_RE;
+    @(negedge clk);
+    penable = 1'b1;
+    requests = cir_requests;
+    @(posedge clk);
+    check(!pready, "CIR_RE waits");
+    @(negedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cir_rsp.readable = 1'b0;
+    cir_rsp.peak_bin = '0;
+    cir_rsp.pairs = '0;
+    for (int i = 0; i < 12; i++) begin
+      @(posedge clk);
+      check(!pready && !pslverr && prdata == 32'd0, "no transfer completes in reset");
+      check(!cir_req.valid, "no bin request in reset");
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    @(posedge clk);
+    check(!pready, "no PREADY in the clock in which reset rises");
+    @(posedge clk);
+    check(pready && pslverr && prdata == 32'd0,
+          "held CIR_RE completes with PSLVERR in the first clock after reset");
+    check(cir_requests == requests + 1, "only the request before reset was sent");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    bank_model = reset_bank();
+    clear_logs();
+    cir_read(A_CIR_CTRL, 32'h0, 1'b0, 0, "CIR_CTRL after reset");
+    cir_read(A_CIR_IM, 32'h0, 1'b0, 0, "CIR_IM after reset");
+
+    // Accesses in the first clock after reset: a CIR_CTRL write, then a CIR_RE read
+    cir_latency = 5;
+    for (int pass = 0; pass < 2; pass++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      wait_clocks(3);
+      rst_n   = 1'b1;
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = (pass == 0);
+      paddr   = (pass == 0) ? A_CIR_CTRL : A_CIR_RE;
+      pwdata  = 32'h0000_0155;
+      pstrb   = (pass == 0) ? 4'h3 : 4'h0;
+      cir_rsp.readable = (pass == 1);
+      k = cyc;
+      @(negedge clk);
+      penable = 1'b1;
+      forever begin
+        @(posedge clk);
+        if (pready) break;
+      end
+      if (pass == 0) begin
+        check(!pslverr && cyc == k + 1, "CIR_CTRL write in the first clock after reset");
+      end else begin
+        check(!pslverr && cyc == k + 1 + 5 && prdata == model_word(0, 1'b0),
+              "CIR_RE in the first clock after reset waits for bin 0");
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      if (pass == 0) rd_check(A_CIR_CTRL, 32'h155, "CIR_CTRL write in the first clock landed");
+    end
+    cir_read(A_CIR_IM, model_word(0, 1'b1), 1'b0, 0, "capture of the first read after reset");
+    cir_rsp = '0;
+    cir_latency = 4;
+    bank_model = reset_bank();
+    clear_logs();
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -2103,6 +2366,10 @@ module tb_host;
     if (test_name == "limits" || test_name == "all") begin
       reset_dut();
       test_limits();
+    end
+    if (test_name == "cir" || test_name == "all") begin
+      reset_dut();
+      test_cir();
     end
     if (test_name == "random" || test_name == "all") begin
       reset_dut();

@@ -39,6 +39,10 @@ package tb_host_pkg;
   localparam logic [11:0] A_DET_THRESHOLD = 12'h0C0;
   localparam logic [11:0] A_FP_CTRL = 12'h0C4;
   localparam logic [11:0] A_AGC_CTRL = 12'h0C8;
+  localparam logic [11:0] A_CIR_CTRL = 12'h0D0;
+  localparam logic [11:0] A_CIR_RE = 12'h0D4;
+  localparam logic [11:0] A_CIR_IM = 12'h0D8;
+  localparam logic [11:0] A_CIR_INFO = 12'h0DC;
 
   // ===========================================================================
   // Command, status and event bits
