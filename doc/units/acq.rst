@@ -77,16 +77,18 @@ threshold relative to that mean in unsigned 8.8 format. The testbench uses
 exceeds by about a factor of two at its peak.
 
 The first detected sample opens a candidate window of 670 clocks (2,010
-samples). The largest detected metric in the window is the detection, at
-index P_det. A detected sample over four times the largest so far starts
+samples). The largest detected sample of the 13 clocks before it is kept
+as well, and when that sample is larger the window opens at its clock
+instead. The look-back and the window together span a whole pair. The
+largest detected metric in the window is the detection, at index P_det. A detected sample over four times the largest so far starts
 the window again, and so does such a sample while the confirmation is
 still pending, which drops the candidate. A noise crossing just ahead of
 a strong preamble then cannot leave a weak candidate that a sidelobe of
 the next pair would confirm. The detection is confirmed when a sample within two of
 P_det + 2,048 is detected as well, and the largest such sample is the
-acquired peak. Without it the search resumes at once. Detection starts
-684 clocks after a restart, when the delayed half correlations have
-refilled as well.
+acquired peak. Without it the search resumes at once. The delayed half
+correlations have refilled 684 clocks after a restart. The look-back
+starts then, and detection 13 clocks later, when the look-back is full.
 
 The window is needed because m[n] is not a delta. The aperiodic
 autocorrelations of a and b and their cross terms at the segment edges
@@ -97,10 +99,13 @@ peak, because a and b share their first half and the two halves are then
 59 degrees apart. Sidelobes repeat every pair, so they pass confirmation
 too. Over the window the a peak wins. The window stops 38 samples short of
 a pair so that the confirmation capture, which starts at P_det + 2,045, is
-still ahead of the stream when the window closes. A first crossing that
-falls within 38 samples after an a peak therefore still leaves the window
-without that peak, which can happen only when the search starts inside a
-strong preamble.
+still ahead of the stream when the window closes. A path that passed
+within 38 samples before the first crossing is therefore taken from the
+look-back. This happens when the search starts inside a strong preamble,
+between a path and a later echo or among the sidelobes just after a path.
+Without the look-back the window would close just ahead of that path's
+next pair, and a candidate of more than a quarter of the path (the echo,
+or the b segment's answer at a large offset) would be confirmed instead.
 
 Compared with taking the first crossing at once, the window delays the
 confirmation by up to one pair, so acquisition is confirmed one pair later
@@ -112,8 +117,8 @@ when the first crossing comes after the a peak of its pair.
 The tracked a-peak position T is kept in samples with 16 fraction bits and
 is defined as the centre of the two-sample plateau of a single path less
 half a sample, so that floor(T) is the earlier plateau sample. For each
-pair the eight metric samples from floor(T) - 3 onward are captured. The
-measured offset from the centre sample c is
+pair the eight metric samples from c - 3 onward are captured, where the
+centre sample c is round(T). The measured offset from c is
 
 .. code-block:: text
 
@@ -121,13 +126,20 @@ measured offset from the centre sample c is
 
 in 1/64 sample, by a restoring division of seven steps. At confirmation c
 is the acquired peak and T is set to c + x. For every later pair c is
-floor(T) and the next position is
+round(T) and the next position is
 
 .. code-block:: text
 
    T' = T + 2048 + drift x 2^-25 + (c + x - T) / 4
 
-A pair with no detected sample among the four around floor(T) is not
+The noise floor of the metric pulls x toward zero, that is toward c.
+Centred on floor(T), the loop could therefore settle a tenth of a sample
+or more under a whole sample when the true position lay just over it (as
+seen at -15 dB per sample), and the pair values then held only half the
+plateau. Centred on round(T), the pull is toward the nearest whole sample,
+and both plateau samples stay in the window.
+
+A pair with no detected sample among the four around round(T) is not
 measured, and only the prediction is applied. Three such pairs in a row
 end the frame as a lost lock. tl.peak_idx and tl.peak_frac are floor(T)
 and the next six fraction bits of the predicted position of the pair
@@ -139,8 +151,8 @@ being reported.
 Pairs are counted from the detected pair (j = 0). Pairs 0 to 3 (the
 detection, the confirmation and pair_num 1 and 2) are measured with the
 NCO at 0. Each pair is measured on the mean of its correlations at
-floor(T) and floor(T) + 1, which holds the full plateau of a single path
-at any fractional delay. The detected pair uses its largest sample
+round(T) and round(T) + 1, which holds at least three quarters of the
+plateau of a single path at any fractional delay. The detected pair uses its largest sample
 alone. The pair values give the sums
 
 .. code-block:: text
@@ -183,7 +195,7 @@ tl.b_neg is the b sign of the pair relative to its a segment, taken from
 the parity found with the first fine estimate. tl.sign_neg is the sign of
 the whole pair (s_j of the SFD). It is decided when the a peak leaves the
 correlator, from the sign of Re(C_a conj(R)), where C_a is the mean at
-floor(T) and floor(T) + 1 and R is the previous pair's sign-corrected
+round(T) and round(T) + 1 and R is the previous pair's sign-corrected
 C_a + C_b. A wrong decision also turns the reference, so it inverts the
 signs that follow. Signs are valid from pair_num 4 onward,
 and earlier pairs count as positive. The SFD is found on the pair whose
@@ -228,10 +240,21 @@ Case                                                   Events
 no SFD by pair_num N_rep + 8                           sfd_timeout, tl.abort
 coarse offset beyond 560 kHz                           sfd_timeout, tl.abort
 lock lost for three pairs in a row                     sfd_timeout, tl.abort
+stronger sample elsewhere in the pair (see below)      sfd_timeout, tl.abort
 rx_cmd.abort                                           tl.abort before the SFD
 rx_cmd.restart while searching (see below)             none
 release_fe                                             released
 =====================================================  ==========================
+
+Before the SFD, each pair also compares the largest detected metric
+within four samples of the tracked peak with the largest detected metric
+elsewhere in the pair. When both exist and the second is more than four
+times the first, the frame ends at that pair. A track that has come to lie
+on the sidelobes of a stronger preamble, or on a data section that a
+preamble follows, is kept alive by those sidelobes until the SFD time-out
+otherwise, and the stronger frame is lost. A single path's own sidelobes,
+an echo and the b segment's answer at the largest offset all stay under
+that factor.
 
 A detection that is not confirmed returns to the search without a
 restart. Clearing rx_cmd.arm stops a search but not a frame in progress.
@@ -250,8 +273,13 @@ confirmed on pair N_rep - 4 or later.
 
 The refinement averages pair steps with decreasing gain, which is less
 precise than a straight-line fit of the pair phases. At -15 dB per sample
-the offset at the SFD was within 3.9 kHz of the channel's in the eleven
-frame runs of make test-sim TESTS=unit_acq.
+the offset at the SFD was within 1.8 kHz of the channel's in the 27
+frames at that level of make test-sim TESTS=unit_acq.
+
+The look-back keeps the largest detected sample since it was last
+replaced. When that sample is 13 clocks old, the next detected sample
+replaces it even if smaller, so a smaller path just after the held one
+can be passed over.
 
 10 Verification
 ===============
@@ -276,11 +304,24 @@ acq_missed          pair 1 missing, so pair 0 is not confirmed. One acquisition,
                     first tracked pair k = 4 or later
 acq_early_sfd       armed nine pairs late, SFD inside the channel estimate, header
                     ended by rxhdr.stop
-acq_noise           60 pairs of noise at a threshold of three times the noise
-                    mean, with at least one false alarm, every false alarm
-                    ended and no SFD, then a frame
+acq_noise           noise at a threshold of three times the noise mean until
+                    three false alarms or 300 pairs, with at least one false
+                    alarm, every false alarm ended and no SFD, then a frame
 acq_abort           abort in mid-preamble, tl.abort, holds released, o_corr.valid
                     low for 339 to 345 clocks, then a frame
+acq_late_arm        twelve frames at +319.5 kHz, -3 dB per sample, with an echo
+                    at -3 dB 20 samples after the first path, the search started
+                    0 to 66 samples after the a peak of pair 2. Frame checks on
+                    the first path, first tracked pair k = 4 or 5
+acq_fraction_edge   frame checks over 64 pairs at fractional delays of 0 to 3
+                    and 60 to 63 sixty-fourths
+acq_data            header and payload of a rate-5 frame from the reference model
+                    alone at 15 dB per sample. Every false alarm ended within 10
+                    pairs, no SFD
+acq_capture         a frame 20 dB stronger starts while a frame at -15 dB is
+                    tracked, with its sidelobe at +494 samples on the tracked
+                    peak. The weak track ends within four pairs, frame checks on
+                    the strong frame
 acq_basic_randinit  acq_basic from a random initial state of mub_acq
 ==================  ============================================================
 
@@ -291,3 +332,21 @@ holds, sfd_idx plus the peak fraction within 0.75 sample of the SFD
 reference, the carrier offset within 7,987.2 Hz (1 ppm of the carrier)
 and the drift rate to match, and release_fe within three clocks of the
 front end passing the header end plus 1,024.
+
+The noise test is statistical. In 400 runs of acq_noise with seeds 1 to
+400 in the coverage simulator, with the look-back in place, the first false
+alarm came after 18 pairs on average and its time was spread as an
+exponential of 0.055 per pair. A run without a false alarm in 300 pairs
+therefore has a probability of about 7e-8, or 9e-7 at the 99.9 % lower
+bound of that rate. A false SFD needs a false track to reach pair_num 9,
+where six random signs must match the pattern (probability 1/64). Of the
+1,200 false tracks in those runs, 6 lasted 9 pairs or more and none gave
+an SFD, so a false SFD has a probability of the order of 1e-4 per false
+alarm and 3e-4 per run.
+
+Before the comparison with the rest of the pair, acq_capture (seed 1)
+kept the weak track on the strong frame's sidelobe until the SFD time-out.
+Before the look-back, acq_late_arm acquired on the echo when the search
+started 18 or 24 samples after the a peak (seed 1). Before pairs were
+measured from round(T), acq_basic seed 3 failed in the coverage simulator
+on a wrong pair sign after T had settled under a whole sample.

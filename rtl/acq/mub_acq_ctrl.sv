@@ -55,6 +55,11 @@ module mub_acq_ctrl
 
   localparam int REFILL_W = 10;
   localparam int METRIC_CLEAR = 2 * REFILL_CLOCKS;
+
+  // A first crossing looks back this many clocks, so that the look-back and
+  // the candidate window together span a whole pair
+  localparam int LOOK_CLOCKS = PAIR_SAMPLES / LANES + 1 - CAND_CLOCKS;
+  localparam int SEARCH_CLEAR = METRIC_CLEAR + LOOK_CLOCKS;
   localparam int CONFIRM_LEAD = PAIR_SAMPLES - 3;
 
   // Release when lane 2 of the front end reaches the frame's end plus 1,024
@@ -62,6 +67,9 @@ module mub_acq_ctrl
 
   // Lock is lost after this many pairs in a row without a detection at the peak
   localparam int LOCK_MISSES = 3;
+
+  // Samples this close to the tracked peak count as the peak itself
+  localparam int NEAR_SAMPLES = 4;
 
   // SFD pattern as seen in the sign history, newest pair at bit 0
   localparam logic [SFD_PAIRS-1:0] SFD_HIST = {<<{SFD_NEG}};
@@ -82,21 +90,22 @@ module mub_acq_ctrl
   // Refill after a restart
   // ===========================================================================
   // The delayed a half correlations in the detection metric refill one pair
-  // half after the correlator itself, so detection waits for both.
+  // half after the correlator itself, so detection waits for both and then
+  // for a full look-back.
   logic   [REFILL_W-1:0] refill_r;
   logic                  restart;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      refill_r <= REFILL_W'(METRIC_CLEAR);
+      refill_r <= REFILL_W'(SEARCH_CLEAR);
     end else if (restart) begin
-      refill_r <= REFILL_W'(METRIC_CLEAR);
+      refill_r <= REFILL_W'(SEARCH_CLEAR);
     end else if (refill_r != '0) begin
       refill_r <= refill_r - 1'b1;
     end
   end
 
-  assign o_corr_valid = refill_r <= REFILL_W'(METRIC_CLEAR - REFILL_CLOCKS);
+  assign o_corr_valid = refill_r <= REFILL_W'(SEARCH_CLEAR - REFILL_CLOCKS);
 
   // ===========================================================================
   // Largest lane of each detection clock
@@ -141,6 +150,52 @@ module mub_acq_ctrl
       any_det_b1 <= i_metric.valid && (i_metric.lane[0].det || i_metric.lane[1].det
                                       || i_metric.lane[2].det);
       any_det_b2 <= any_det_b1;
+    end
+  end
+
+  // ===========================================================================
+  // Largest detected clock of the last LOOK_CLOCKS
+  // ===========================================================================
+  // A search that starts between a path and its echo, or among the sidelobes
+  // just after a path, would otherwise open its window past the path and
+  // close it just ahead of the path's next pair.
+  logic                    look_on;
+  logic                    look_valid_r;
+  logic                    look_take;
+  logic                    look_expire;
+  logic       [CAND_W-1:0] look_left_r;
+  logic       [ WIN_W-1:0] look_m_r;
+  pair_vals_s              look_vals_r;
+  logic       [SIDX_W-1:0] look_idx_r;
+  logic                    look_wins;
+
+  assign look_on     = (refill_r <= REFILL_W'(LOOK_CLOCKS)) && i_thr_valid;
+  assign look_expire = look_left_r == CAND_W'(CAND_CLOCKS - LOOK_CLOCKS);
+  assign look_take   = any_det_b2 && (!look_valid_r || look_expire || best_b2.m > look_m_r);
+  assign look_wins   = look_valid_r && (look_m_r > best_b2.m);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_valid_r <= 1'b0;
+      look_left_r  <= '0;
+    end else if (!look_on || restart) begin
+      look_valid_r <= 1'b0;
+    end else if (look_take) begin
+      look_valid_r <= 1'b1;
+      look_left_r  <= CAND_W'(CAND_CLOCKS - 1);
+    end else begin
+      look_left_r <= look_left_r - 1'b1;
+      if (look_expire) begin
+        look_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_take) begin
+      look_m_r    <= best_b2.m;
+      look_vals_r <= best_b2.v;
+      look_idx_r  <= best_idx_b2;
     end
   end
 
@@ -237,6 +292,7 @@ module mub_acq_ctrl
 
   // Pair quantities
   logic         [   SIDX_W-1:0] pos_int;
+  logic                         pos_half;
   logic                         pair_neg;
   logic                         pair_b_neg;
   logic         [SFD_PAIRS-1:0] hist_nxt;
@@ -256,6 +312,7 @@ module mub_acq_ctrl
   ref_t                         ref_nxt;
 
   assign pos_int    = pos_r[POS_W-1:FRAC_W];
+  assign pos_half   = pos_r[FRAC_W-1];
   assign pair_neg   = (pair_num_r >= 8'(EST_PAIR)) && raw_dot_r5[2*REF_W];
   assign pair_b_neg = beta0_neg_r ^ !pair_num_r[0];
   assign hist_nxt   = {hist_r[SFD_PAIRS-2:0], pair_neg};
@@ -265,6 +322,56 @@ module mub_acq_ctrl
   assign pos_step   = POS_W'(PAIR_SAMPLES) <<< FRAC_W;
   assign rel_diff   = i_smp_idx - rel_ref_r;
   assign rel_reached = !rel_diff[SIDX_W-1];
+
+  // ===========================================================================
+  // Detected samples away from the tracked peak
+  // ===========================================================================
+  // A track on the sidelobes of a stronger preamble, or on a data section
+  // that a preamble follows, sees that preamble's a peaks elsewhere in the
+  // pair. The frame is then ended at the next pair instead of at the SFD
+  // time-out, so the stronger preamble can still be acquired.
+  logic signed [SIDX_W-1:0] near_diff;
+  logic                     near_c_r;
+  logic                     det_c_r;
+  logic        [ WIN_W-1:0] m_c_r;
+  logic                     own_det_r;
+  logic        [ WIN_W-1:0] own_m_r;
+  logic                     other_det_r;
+  logic        [ WIN_W-1:0] other_m_r;
+  logic                     stronger_elsewhere;
+
+  assign near_diff = best_idx_b2 - pos_int;
+  assign stronger_elsewhere = own_det_r && other_det_r
+                            && ((WIN_W + 2)'(other_m_r) > {own_m_r, 2'b00});
+
+  always_ff @(posedge i_clk) begin
+    near_c_r <= (near_diff >= -SIDX_W'(NEAR_SAMPLES)) && (near_diff <= SIDX_W'(NEAR_SAMPLES));
+    m_c_r    <= best_b2.m;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      det_c_r     <= 1'b0;
+      own_det_r   <= 1'b0;
+      own_m_r     <= '0;
+      other_det_r <= 1'b0;
+      other_m_r   <= '0;
+    end else begin
+      det_c_r <= any_det_b2;
+      if (state_r != ST_TRACK || i_trk_done) begin
+        own_det_r   <= 1'b0;
+        own_m_r     <= '0;
+        other_det_r <= 1'b0;
+        other_m_r   <= '0;
+      end else if (det_c_r && near_c_r) begin
+        own_det_r <= 1'b1;
+        if (m_c_r > own_m_r) own_m_r <= m_c_r;
+      end else if (det_c_r) begin
+        other_det_r <= 1'b1;
+        if (m_c_r > other_m_r) other_m_r <= m_c_r;
+      end
+    end
+  end
 
   always_comb begin
     agree = '0;
@@ -298,6 +405,7 @@ module mub_acq_ctrl
                    || (state_r == ST_TRACK && i_fq_reject)
                    || (state_r == ST_TRACK && i_trk_done && !i_trk_found
                        && miss_r == 2'(LOCK_MISSES - 1))
+                   || (state_r == ST_TRACK && i_trk_done && stronger_elsewhere)
                    || (state_r == ST_HDR && i_rxhdr.stop)
                    || (state_r == ST_REL && (i_rxhdr.stop || rel_reached));
   assign cand_m_x4 = {cand_m_r, 2'b00};
@@ -408,15 +516,24 @@ module mub_acq_ctrl
             end
           end
 
+          // A larger sample of the last LOOK_CLOCKS opens the window at its
+          // own clock instead of the first crossing
           ST_SEARCH: begin
             if (!i_rx_cmd.arm) begin
               state_r <= ST_IDLE;
             end else if (any_det_b2) begin
-              cand_m_r    <= best_b2.m;
-              cand_vals_r <= best_b2.v;
-              cand_idx_r  <= best_idx_b2;
-              cand_cnt_r  <= CAND_W'(CAND_CLOCKS);
-              state_r    <= ST_CAND;
+              if (look_wins) begin
+                cand_m_r    <= look_m_r;
+                cand_vals_r <= look_vals_r;
+                cand_idx_r  <= look_idx_r;
+                cand_cnt_r  <= look_left_r;
+              end else begin
+                cand_m_r    <= best_b2.m;
+                cand_vals_r <= best_b2.v;
+                cand_idx_r  <= best_idx_b2;
+                cand_cnt_r  <= CAND_W'(CAND_CLOCKS);
+              end
+              state_r <= ST_CAND;
             end
           end
 
@@ -515,11 +632,14 @@ module mub_acq_ctrl
                 raw_base_r[lane] <= raw_target_r - SIDX_W'(lane);
               end
             end
+            // Pairs are measured from round(T). From floor(T) the later plateau
+            // sample is left out when T lies just under a whole sample, and the
+            // centroid, which its noise floor pulls toward floor(T), keeps T there.
             if (arm_pending_r) begin
               arm_base_r    <= 1'b1;
-              raw_target_r  <= pos_int;
+              raw_target_r  <= pos_int + SIDX_W'(pos_half);
               trk_arm_r     <= 1'b1;
-              trk_first_r   <= pos_int - SIDX_W'(3);
+              trk_first_r   <= pos_int - (pos_half ? SIDX_W'(2) : SIDX_W'(3));
               trk_cap_r     <= 3'd3;
               trk_confirm_r <= 1'b0;
             end
@@ -634,6 +754,14 @@ module mub_acq_ctrl
 
   one_pair_per_clock_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tl.pair |-> !o_tl.frame_start);
+
+  look_age_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    look_valid_r |-> look_left_r >= CAND_W'(CAND_CLOCKS - LOOK_CLOCKS));
+
+  window_length_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_CAND |-> cand_cnt_r <= CAND_W'(CAND_CLOCKS));
 
   est_only_with_pair_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tl.est_start |-> o_tl.pair);

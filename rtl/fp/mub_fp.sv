@@ -25,6 +25,7 @@ module mub_fp
   localparam int RATIO_W = 8;
   localparam int SUM_W = MAG_W + 1;
   localparam int THR_W = MAG_W + 4;
+  localparam int PAIR_THR_W = THR_W + 2;
   localparam int SPAN_W = 24;
   localparam int PROD_W = DRIFT_W + SPAN_W;
   localparam int RECIP_W = 17;
@@ -111,11 +112,12 @@ module mub_fp
   // ===========================================================================
   // Threshold and comparisons, all bins at once
   // ===========================================================================
-  logic                          s1_valid_r;
-  logic [  THR_W-1:0]            thr_r;
-  logic [INDEX_W-1:0]            win_low_r;
+  logic                             s1_valid_r;
+  logic [     THR_W-1:0]            thr_r;
+  logic [PAIR_THR_W-1:0]            pair_thr_r;
+  logic [   INDEX_W-1:0]            win_low_r;
   // Padded to a power of two so that every index of the neighbour reads is defined
-  logic [      255:0][MAG_W-1:0] ext;
+  logic [         255:0][MAG_W-1:0] ext;
 
   always_comb begin
     for (int slot = 0; slot < FP_WIN_BINS; slot++) begin
@@ -128,12 +130,18 @@ module mub_fp
     end
   end
 
+  // A pair of bins is compared in sum against 9/4 of the threshold. The sum
+  // keeps a path whose energy is split over both bins, and the extra quarter
+  // holds the rate of noise pairs under that of two bins each over the
+  // threshold, at every factor from 2.
   always_ff @(posedge i_clk) begin
-    thr_r     <= THR_W'((MAG_W + 8)'(i_live.fp_factor) * (MAG_W + 8)'(est_r.noise) >> 4);
-    win_low_r <= INDEX_W'(FP_WIN_BINS) - INDEX_W'(i_live.fp_window);
+    thr_r      <= THR_W'((MAG_W + 8)'(i_live.fp_factor) * (MAG_W + 8)'(est_r.noise) >> 4);
+    pair_thr_r <= {thr_r, 1'b0} + PAIR_THR_W'(thr_r >> 2);
+    win_low_r  <= INDEX_W'(FP_WIN_BINS) - INDEX_W'(i_live.fp_window);
   end
 
-  logic [   BINS-1:0] above_r;
+  logic [  SUM_W-1:0] pair_sum_r   [FP_WIN_BINS];
+  logic               peak_above_r;
   logic [   BINS-1:0] falling_r;
   logic               s2_valid_r;
   logic [   BINS-1:0] cand_r;
@@ -141,19 +149,23 @@ module mub_fp
   logic [INDEX_W-1:0] win_low2_r;
 
   always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < FP_WIN_BINS; slot++) begin
+      pair_sum_r[slot] <= SUM_W'(ext[slot]) + SUM_W'(ext[slot+1]);
+    end
     for (int slot = 0; slot < BINS; slot++) begin
-      above_r[slot]   <= THR_W'(ext[slot]) > thr_r;
       falling_r[slot] <= ext[slot] >= ext[slot+1];
     end
-    win_low2_r <= win_low_r;
+    peak_above_r <= THR_W'(ext[FP_WIN_BINS]) > thr_r;
+    win_low2_r   <= win_low_r;
   end
 
-  // Two adjacent bins over the threshold inside the window, or the peak alone
+  // Two adjacent bins over the pair threshold inside the window, or the peak alone
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < FP_WIN_BINS; slot++) begin
-      cand_r[slot] <= above_r[slot] && above_r[slot+1] && (INDEX_W'(slot) >= win_low2_r);
+      cand_r[slot] <= (PAIR_THR_W'(pair_sum_r[slot]) > pair_thr_r)
+                      && (INDEX_W'(slot) >= win_low2_r);
     end
-    cand_r[FP_WIN_BINS] <= above_r[FP_WIN_BINS];
+    cand_r[FP_WIN_BINS] <= peak_above_r;
   end
 
   always_ff @(posedge i_clk) begin

@@ -12,10 +12,15 @@ module tb_mub_acq;
   localparam real SAMPLE_RATE = 998.4e6;
   localparam real CARRIER = 7987.2e6;
   localparam real TWO_PI = 6.283185307179586;
-  localparam int MAX_FRAMES = 4;
+  localparam int MAX_FRAMES = 16;
   localparam int HDR_PAIRS = 4;
   localparam int SMP_BUF = 16384;
   localparam int PEAK_TOL_64 = 64;
+  localparam int ARM_PAIR = 2;
+  localparam int NOISE_ALARMS = 3;
+  localparam int NOISE_PAIRS_MAX = 300;
+  localparam int DATA_TRACK_PAIRS = 10;
+  localparam int CAPTURE_PAIRS = 4;
   // Accepted carrier-offset error, 1 ppm of the carrier
   localparam real FREQ_TOL_HZ = 7987.2;
 
@@ -139,6 +144,7 @@ module tb_mub_acq;
     int     n_rep;
     int     blank_pair;
     int     chips[];
+    int     chips_q[];
   } frame_t;
 
   frame_t frames      [MAX_FRAMES];
@@ -187,8 +193,56 @@ module tb_mub_acq;
     num_frames++;
   endfunction
 
-  // Transmitted sample at a real sample time, linearly interpolated
-  function automatic real tx_sample(int fi, real t);
+  // Recorded DAC samples of a frame from sample FIRST of DIR/dac.txt on,
+  // chips_q holding the quadrature rail. The amplitude refers to a preamble
+  // chip, which is sent as 10 DAC steps.
+  function automatic void add_recorded_frame(longint start, real freq_hz, real amp, string dir,
+                                             int first);
+    frame_t f;
+    int     file;
+    int     re;
+    int     im;
+    int     line;
+    int     values  [$];
+    int     values_q[$];
+    file = $fopen({dir, "/dac.txt"}, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s/dac.txt", dir));
+      return;
+    end
+    line = 0;
+    while ($fscanf(
+        file, "%d %d", re, im
+    ) == 2) begin
+      if (line >= first) begin
+        values.push_back(re);
+        values_q.push_back(im);
+      end
+      line++;
+    end
+    $fclose(file);
+    f.active     = 1'b1;
+    f.start      = start;
+    f.delay      = 0.0;
+    f.freq_hz    = freq_hz;
+    f.ppm        = freq_hz / CARRIER;
+    f.amp        = amp / 10.0;
+    f.phase      = TWO_PI * real'($urandom_range(0, 999)) / 1000.0;
+    f.n_rep      = 0;
+    f.blank_pair = -1;
+    f.chips      = new[values.size()];
+    f.chips_q    = new[values.size()];
+    foreach (values[i]) begin
+      f.chips[i]   = values[i];
+      f.chips_q[i] = values_q[i];
+    end
+    frames[num_frames] = f;
+    num_frames++;
+  endfunction
+
+  // Transmitted sample at a real sample time, linearly interpolated, on the
+  // in-phase or the quadrature rail
+  function automatic real tx_sample(int fi, real t, bit quad = 1'b0);
     int  i;
     real mu;
     real s0;
@@ -198,10 +252,20 @@ module tb_mub_acq;
     if (t < 0.0 || t >= real'(len - 1)) begin
       return 0.0;
     end
+    if (quad && frames[fi].chips_q.size() == 0) begin
+      return 0.0;
+    end
     i  = int'($floor(t));
     mu = t - real'(i);
-    s0 = real'(frames[fi].chips[i/2]);
-    s1 = real'(frames[fi].chips[(i+1)/2]);
+    // A recorded frame holds samples, not chips
+    if (frames[fi].chips_q.size() != 0) begin
+      if (i + 1 >= frames[fi].chips.size()) return 0.0;
+      s0 = real'(quad ? frames[fi].chips_q[i] : frames[fi].chips[i]);
+      s1 = real'(quad ? frames[fi].chips_q[i+1] : frames[fi].chips[i+1]);
+    end else begin
+      s0 = real'(frames[fi].chips[i/2]);
+      s1 = real'(frames[fi].chips[(i+1)/2]);
+    end
     return (1.0 - mu) * s0 + mu * s1;
   endfunction
 
@@ -234,14 +298,16 @@ module tb_mub_acq;
     for (int fi = 0; fi < num_frames; fi++) begin
       real t;
       real x;
+      real xq;
       real ph;
       if (!frames[fi].active) continue;
-      t = (real'(n - frames[fi].start) - frames[fi].delay) * (1.0 + frames[fi].ppm);
-      x = tx_sample(fi, t);
-      if (x != 0.0) begin
+      t  = (real'(n - frames[fi].start) - frames[fi].delay) * (1.0 + frames[fi].ppm);
+      x  = tx_sample(fi, t);
+      xq = tx_sample(fi, t, 1'b1);
+      if (x != 0.0 || xq != 0.0) begin
         ph = frames[fi].phase + TWO_PI * frames[fi].freq_hz * real'(n) / SAMPLE_RATE;
-        sum_re += frames[fi].amp * x * $cos(ph);
-        sum_im += frames[fi].amp * x * $sin(ph);
+        sum_re += frames[fi].amp * (x * $cos(ph) - xq * $sin(ph));
+        sum_im += frames[fi].amp * (x * $sin(ph) + xq * $cos(ph));
       end
     end
     re = adc_code(sum_re);
@@ -366,6 +432,9 @@ module tb_mub_acq;
   int     last_pair_num;
   int     first_pair_k;
   bit     hdr_stop;
+  int     arm_after_peak;
+  real    echo_delay;
+  real    echo_amp;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -499,6 +568,19 @@ module tb_mub_acq;
     return now_idx() + longint'(clocks * LANES);
   endfunction
 
+  // Frame record cleared between the frames of one test, whose channel
+  // frames have all ended, so their slots are reused
+  task automatic clear_frame_record();
+    num_frames     = 0;
+    acquired_count = 0;
+    sfd_count      = 0;
+    release_count  = 0;
+    est_pair       = -1;
+    hold_seen      = 1'b0;
+    first_pair_k   = -1;
+    worst_peak_err = 0.0;
+  endtask
+
   // Single frame: acquisition, pair timeline, offset and SFD
   task automatic run_frame(real delay, real freq_hz, real amp, int n_rep, int blank_pair,
                            int arm_delay_pairs);
@@ -511,11 +593,27 @@ module tb_mub_acq;
     fi = num_frames;
     cfg.n_rep = 8'(n_rep);
     add_frame(start, delay, freq_hz, amp, n_rep, blank_pair);
+    if (echo_amp > 0.0) begin
+      add_frame(start, delay + echo_delay, freq_hz, amp * echo_amp, n_rep, blank_pair);
+    end
     frame_under_test = fi;
     if (arm_delay_pairs > 0) begin
       @(negedge clk);
       rx_cmd.arm = 1'b0;
       wait_clocks(1200 + arm_delay_pairs * PAIR_SAMPLES / LANES);
+      @(negedge clk);
+      rx_cmd.arm = 1'b1;
+    end
+
+    // Search from a chosen sample after the a peak of pair ARM_PAIR. The
+    // detection of that peak completes when its b segment has been
+    // correlated, so the correlator index then leads it by SEG_SAMPLES.
+    if (arm_after_peak >= 0) begin
+      longint arm_idx;
+      @(negedge clk);
+      rx_cmd.arm = 1'b0;
+      arm_idx = longint'($floor(expected_peak(fi, ARM_PAIR))) + SEG_SAMPLES + arm_after_peak;
+      while (!(corr.valid && longint'(corr.idx) >= arm_idx)) @(posedge clk);
       @(negedge clk);
       rx_cmd.arm = 1'b1;
     end
@@ -564,7 +662,9 @@ module tb_mub_acq;
             "released late, at front-end index %0d, end %0d", smp.idx, rxhdr.end_idx));
     end
     check(!fectl.hold_dc && !fectl.hold_agc, "holds kept after release");
-    frames[fi].active = 1'b0;
+    for (int i = fi; i < num_frames; i++) begin
+      frames[i].active = 1'b0;
+    end
   endtask
 
   // ===========================================================================
@@ -579,8 +679,25 @@ module tb_mub_acq;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
 
     max_cycles         = 200000;
+    cycle              = 0;
     errors             = 0;
     checks             = 0;
+    acquired_count     = 0;
+    sfd_count          = 0;
+    timeout_count      = 0;
+    release_count      = 0;
+    abort_count        = 0;
+    pair_count         = 0;
+    corr_checked       = 0;
+    hold_seen          = 1'b0;
+    hdr_stop           = 1'b0;
+    arm_after_peak     = -1;
+    echo_delay         = 0.0;
+    echo_amp           = 0.0;
+    first_pair_k       = -1;
+    worst_peak_err     = 0.0;
+    sign_errors        = 0;
+    peak_errors        = 0;
     num_frames         = 0;
     noise_sigma        = 8.0;
     frame_under_test   = -1;
@@ -608,10 +725,16 @@ module tb_mub_acq;
       // Correlator against a direct correlation, then one frame at -15 dB
       "basic": begin
         real delay;
+        int  delay_64;
+        int  amp_milli;
+        int  n_rep;
         delay = real'($urandom_range(0, 63)) / 64.0;
+        if ($value$plusargs("delay64=%d", delay_64)) delay = real'(delay_64) / 64.0;
+        if (!$value$plusargs("amp_milli=%d", amp_milli)) amp_milli = 2000;
+        if (!$value$plusargs("n_rep=%d", n_rep)) n_rep = 16;
         corr_check_from = start_after(1200) + 400;
-        corr_check_to = corr_check_from + 2400;
-        run_frame(delay, 0.0, 2.0, 16, -1, 0);
+        corr_check_to   = corr_check_from + 2400;
+        run_frame(delay, 0.0, real'(amp_milli) / 1000.0, n_rep, -1, 0);
         check(corr_checked >= 2000, $sformatf("only %0d correlations checked", corr_checked));
       end
 
@@ -634,12 +757,19 @@ module tb_mub_acq;
         run_frame(0.5, -50.0e3, 2.0, 16, -1, 9);
       end
 
-      // Noise alone: no SFD, and every false alarm ends in a time-out
+      // Noise alone: no SFD, and every false alarm ends in a time-out. The
+      // noise lasts until NOISE_ALARMS false alarms or NOISE_PAIRS_MAX pairs.
       "noise": begin
         int waited;
+        int noise_pairs;
+        max_cycles = 300000;
         // Threshold at three times the noise mean, so false alarms happen
         live.det_threshold = 16'd768;
-        wait_clocks(60 * PAIR_SAMPLES / LANES);
+        noise_pairs = 0;
+        while (acquired_count < NOISE_ALARMS && noise_pairs < NOISE_PAIRS_MAX) begin
+          wait_clocks(PAIR_SAMPLES / LANES);
+          noise_pairs++;
+        end
         @(negedge clk);
         live.det_threshold = 16'd2048;
         waited = 0;
@@ -647,7 +777,8 @@ module tb_mub_acq;
           @(posedge clk);
           waited++;
         end
-        $display("noise: %0d false alarms, %0d ended", acquired_count, timeout_count);
+        $display("noise: %0d false alarms in %0d pairs, %0d ended", acquired_count, noise_pairs,
+                 timeout_count);
         check(sfd_count == 0, $sformatf("%0d false SFDs", sfd_count));
         check(acquired_count >= 1, "no false alarm at three times the noise mean");
         check(acquired_count == timeout_count, $sformatf(
@@ -655,6 +786,39 @@ module tb_mub_acq;
         // A frame after the noise must still be found
         acquired_count = 0;
         run_frame(0.0, 0.0, 2.0, 16, -1, 0);
+      end
+
+      // Strong preamble at the highest offset with an echo 20 samples after
+      // the first path at -3 dB, where the a correlator also answers the b
+      // segment with about a third of the peak. The search starts at several
+      // samples around the a peak of pair ARM_PAIR, among them between the
+      // first path and its echo.
+      "late_arm": begin
+        int offsets[$];
+        max_cycles  = 400000;
+        noise_sigma = 4.0;
+        echo_delay  = 20.0;
+        echo_amp    = 0.7;
+        for (int offset = 0; offset <= 66; offset += 6) begin
+          offsets.push_back(offset);
+        end
+        foreach (offsets[i]) begin
+          clear_frame_record();
+          arm_after_peak = offsets[i];
+          $display("armed %0d samples after the a peak of pair %0d", offsets[i], ARM_PAIR);
+          run_frame(0.0, 319.5e3, 8.0, 16, -1, 0);
+          @(negedge clk);
+          rx_cmd.arm       = 1'b0;
+          frame_under_test = -1;
+          check(acquired_count == 1, $sformatf("%0d acquisitions", acquired_count));
+          check(first_pair_k >= ARM_PAIR + 2 && first_pair_k <= ARM_PAIR + 3, $sformatf(
+                "armed %0d samples after pair %0d, first tracked pair is k=%0d",
+                offsets[i],
+                ARM_PAIR,
+                first_pair_k
+                ));
+          wait_clocks(2000);
+        end
       end
 
       // Abort in mid-preamble, refill, then the next frame
@@ -685,6 +849,102 @@ module tb_mub_acq;
         wait_clocks(2000);
         run_frame(0.75, -200.0e3, 2.0, 16, -1, 0);
         check(sfd_count == 1, $sformatf("%0d SFDs", sfd_count));
+      end
+
+      // Fractions next to a whole sample over a long preamble at -15 dB.
+      // Measured from floor(T), a pair kept about half its plateau there.
+      "fraction_edge": begin
+        int fractions[$];
+        max_cycles = 600000;
+        fractions  = '{0, 1, 2, 3, 60, 61, 62, 63};
+        foreach (fractions[i]) begin
+          clear_frame_record();
+          $display("fraction %0d/64", fractions[i]);
+          run_frame(real'(fractions[i]) / 64.0, 0.0, 2.0, 64, -1, 0);
+          wait_clocks(2000);
+        end
+      end
+
+      // The header and payload of a recorded frame alone at 15 dB per sample.
+      // A false track on them must end within DATA_TRACK_PAIRS pairs and give
+      // no SFD.
+      "data": begin
+        string  dir;
+        int     sfd_offset;
+        int     file;
+        longint track_start;
+        int     longest;
+        int     length;
+        max_cycles  = 400000;
+        noise_sigma = 1.0;
+        if (!$value$plusargs("vec=%s", dir)) fail("+vec=DIR not given");
+        file = $fopen({dir, "/frame.txt"}, "r");
+        sfd_offset = -1;
+        if (file != 0) begin
+          string text;
+          while ($fgets(
+              text, file
+          ) != 0) begin
+            int value;
+            if ($sscanf(text, "sfd_offset=%d", value) == 1) sfd_offset = value;
+          end
+          $fclose(file);
+        end
+        check(sfd_offset > 0, $sformatf("no sfd_offset in %s/frame.txt", dir));
+        add_recorded_frame(start_after(1200), 150.0e3, 7.95, dir, sfd_offset);
+        length = frames[num_frames-1].chips.size();
+        check(length > 10 * PAIR_SAMPLES, $sformatf("only %0d data samples", length));
+        longest = 0;
+        track_start = -1;
+        for (int clock = 0; clock < (length + 3600) / LANES + 3000; clock++) begin
+          @(posedge clk);
+          if (evt.acquired) track_start = cycle;
+          if (evt.sfd_timeout && track_start >= 0) begin
+            if (int'(cycle - track_start) > longest) longest = int'(cycle - track_start);
+            track_start = -1;
+          end
+        end
+        $display("data: %0d false alarms, %0d ended, longest track %0d clocks", acquired_count,
+                 timeout_count, longest);
+        check(sfd_count == 0, $sformatf("%0d false SFDs", sfd_count));
+        check(acquired_count == timeout_count, $sformatf(
+              "%0d false alarms, %0d ended", acquired_count, timeout_count));
+        check(longest <= DATA_TRACK_PAIRS * PAIR_SAMPLES / LANES, $sformatf(
+              "a false track lasted %0d clocks", longest));
+      end
+
+      // A weak frame is tracked when a frame 20 dB stronger starts, placed so
+      // that one of its large sidelobes (494 samples after its a peak) falls
+      // on the tracked peak. The weak track must end within CAPTURE_PAIRS
+      // pairs and the strong frame be acquired and pass the frame checks.
+      "capture": begin
+        longint start;
+        int     weak_frame;
+        int     strong_frame;
+        real    exp_sfd;
+        max_cycles = 200000;
+        noise_sigma = 2.0;
+        start = start_after(1200);
+        weak_frame = num_frames;
+        add_frame(start, 0.3, 50.0e3, 0.5, 32, -1);
+        wait_event(acquired_count, 1, 6 * PAIR_SAMPLES / LANES, "acquisition of the weak frame");
+        strong_frame = num_frames;
+        add_frame(start + 6 * PAIR_SAMPLES - 494, 0.3, 50.0e3, 5.0, 16, -1);
+        wait_event(timeout_count, 1, (2 + CAPTURE_PAIRS) * PAIR_SAMPLES / LANES,
+                   "end of the weak track");
+        frame_under_test = strong_frame;
+        wait_event(sfd_count, 1, 24 * PAIR_SAMPLES / LANES, "SFD of the strong frame");
+        if (sfd_count >= 1) begin
+          exp_sfd = expected_sfd(strong_frame);
+          check(fabs(last_sfd_pos - exp_sfd) <= 0.75, $sformatf(
+                "sfd_idx with fraction %0.3f, expected %0.3f", last_sfd_pos, exp_sfd));
+          check(fabs(last_freq_hz - 50.0e3) <= FREQ_TOL_HZ, $sformatf(
+                "carrier offset %0.1f Hz", last_freq_hz));
+          check(est_pair == 4, $sformatf("est_start on pair %0d", est_pair));
+        end
+        check(acquired_count == 2, $sformatf("%0d acquisitions", acquired_count));
+        frames[weak_frame].active   = 1'b0;
+        frames[strong_frame].active = 1'b0;
       end
 
       default: fail($sformatf("unknown test %s", test_name));

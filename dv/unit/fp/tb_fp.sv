@@ -7,6 +7,7 @@ module tb_fp;
   import mub_pkg::*;
 
   localparam int WATCHDOG = 200_000;
+  localparam int SURVEY_CLOCKS = 400;
   localparam real PI = 3.14159265358979;
 
   // The timestamp refers to the start of the held DAC sample, half a sample
@@ -40,6 +41,7 @@ module tb_fp;
   int     errors = 0;
   int     checks = 0;
   longint cycle = 0;
+  longint watchdog = WATCHDOG;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -295,6 +297,21 @@ module tb_fp;
     end
   endtask
 
+  // First path 6 dB below and 10 samples ahead, centred between two bins so
+  // that each of them stays under the threshold while their sum is over it
+  task automatic test_split();
+    live.fp_factor = 8'hff;
+    for (int step = 0; step < 6; step++) begin
+      path_t paths[$];
+      real   tau;
+      tau = 246.49 + 0.01 * (step % 3);
+      paths.push_back('{tau: tau, amp: 28700.0, phase: 0.9 * step});
+      paths.push_back('{tau: tau + 10.0, amp: 57400.0, phase: 2.0 + 1.1 * step});
+      run_case($sformatf("split %0d", step), paths, 1000.0, tau, 8.0, 1'b1);
+    end
+    live.fp_factor = 8'h60;
+  endtask
+
   // Window and factor take effect from the next search, with no commit
   task automatic test_retune();
     path_t paths[$];
@@ -371,6 +388,88 @@ module tb_fp;
   endtask
 
   // ===========================================================================
+  // Survey of the first-path rule
+  // ===========================================================================
+  // Complex Gaussian bin noise, which the fixed-magnitude noise above leaves
+  // out. Only the bins up to 400 are formed: the noise floor reads bins 0 to
+  // 127 and the paths lie near bin 256.
+  function automatic real gauss();
+    real u1, u2;
+    u1 = real'($urandom_range(1, 1000000)) / 1000001.0;
+    u2 = real'($urandom_range(0, 1000000)) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  task automatic make_bins_gauss(input path_t paths[$], input real sigma);
+    for (int b = 0; b < 1024; b++) begin
+      mags[b] = 0;
+      if (b >= 400) continue;
+      bin_re[b] = sigma * gauss();
+      bin_im[b] = sigma * gauss();
+      foreach (paths[p]) begin
+        real h;
+        if (b < paths[p].tau - 6.0 || b > paths[p].tau + 6.0) continue;
+        h = pulse(b - paths[p].tau);
+        bin_re[b] += paths[p].amp * h * $cos(paths[p].phase);
+        bin_im[b] += paths[p].amp * h * $sin(paths[p].phase);
+      end
+      mags[b] = longint'($sqrt(bin_re[b] * bin_re[b] + bin_im[b] * bin_im[b]));
+    end
+  endtask
+
+  // Frames of one profile at one bin SNR (path amplitude over the complex
+  // noise RMS, for the whole received power) with the register defaults.
+  // Counts frames timed on the first path, on a later path, ahead of the
+  // first path and without a first path.
+  task automatic survey(input string profile, input int frames, input real snr);
+    int on_first, late, early, invalid;
+    real sigma;
+    sigma    = 2000.0;
+    on_first = 0;
+    late     = 0;
+    early    = 0;
+    invalid  = 0;
+    for (int frame = 0; frame < frames; frame++) begin
+      path_t  paths    [$];
+      frame_t f;
+      int     peak_bin;
+      real    tau;
+      real    found;
+      tau = 256.0 + real'($urandom_range(999)) / 1000.0;
+      if (profile == "multipath") begin
+        paths.push_back('{tau: tau, amp: snr * sigma * $sqrt(2.0) * 0.5 / $sqrt(1.25),
+                        phase: 2.0 * PI * real'($urandom_range(999)) / 1000.0});
+        paths.push_back('{tau: tau + 9.984, amp: snr * sigma * $sqrt(2.0) / $sqrt(1.25),
+                        phase: 2.0 * PI * real'($urandom_range(999)) / 1000.0});
+      end else begin
+        paths.push_back('{tau: tau, amp: snr * sigma * $sqrt(2.0),
+                        phase: 2.0 * PI * real'($urandom_range(999)) / 1000.0});
+      end
+      make_bins_gauss(paths, sigma);
+      peak_bin    = find_peak();
+      f.anchor    = 64'd17179860000;
+      f.pairs     = 8;
+      f.step_acc  = 0;
+      f.drift     = 0;
+      f.ant_delay = 0;
+      f.sfd_idx   = f.anchor + 2048 * 30 + 1026;
+      drive(f, peak_bin, 1'b0, 1'b0, 1'b0);
+      if (got.invalid) begin
+        invalid++;
+        continue;
+      end
+      found = real'(peak_bin) - real'(got.fp_offset) / 64.0;
+      if (found > tau + 3.0) late++;
+      else if (found < tau - 2.0) early++;
+      else on_first++;
+    end
+    $display(
+        "survey %s snr %0.1f factor %0.4f window %0d: %0d frames, %0d on the first path, %0d late, %0d early, %0d invalid",
+        profile, snr, real'(live.fp_factor) / 16.0, live.fp_window, frames, on_first, late, early,
+        invalid);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -394,8 +493,22 @@ module tb_fp;
       "single":    test_single();
       "multipath": test_multipath();
       "retune":    test_retune();
+      "split":     test_split();
       "invalid":   test_invalid();
       "formula":   test_formula();
+      "survey": begin
+        int frames;
+        int snr_tenths;
+        int factor;
+        if (!$value$plusargs("frames=%d", frames)) frames = 500;
+        if (!$value$plusargs("snr_tenths=%d", snr_tenths)) snr_tenths = 190;
+        if (!$value$plusargs("factor=%d", factor)) factor = 64;
+        live.fp_factor = 8'(factor);
+        live.fp_window = 7'd64;
+        watchdog       = WATCHDOG + 2 * SURVEY_CLOCKS * longint'(frames);
+        survey("multipath", frames, real'(snr_tenths) / 10.0);
+        survey("single", frames, real'(snr_tenths) / 10.0);
+      end
       default:     fail({"unknown test ", test});
     endcase
 
@@ -410,8 +523,8 @@ module tb_fp;
   end
 
   initial begin
-    wait (cycle > WATCHDOG);
-    $error("watchdog: %0d cycles", WATCHDOG);
+    wait (cycle > watchdog);
+    $error("watchdog: %0d cycles", watchdog);
     $display("TEST FAILED");
     $finish;
   end
