@@ -7,15 +7,16 @@ Mirabilite-UWB formal verification
 
 The proofs cover the control blocks whose faults simulation finds least
 easily: the transmit packet FIFO, the RX buffer and its stream output, the
-commit of the configuration banks and the APB4 port of the host. Each proof
-has its own folder below dv/formal with a SymbiYosys job. The tx_fifo and
-rx_buf folders also hold the harness modules, which the proofs
-tx_fifo_space, rx_buf_space, rx_stream and rx_close share, each selecting
-its own group of properties by a define. A harness instantiates the block,
-drives its inputs freely within assumptions taken from the unit's
-interface, keeps a small reference model where a property needs one, and
-checks the properties as immediate assertions. Internal signals are read by
-hierarchical name, and the RTL is never changed.
+commit of the configuration banks and the APB4 port of the host with the
+wait states of the channel estimate readout. Each proof has its own folder
+below dv/formal with a SymbiYosys job. The tx_fifo and rx_buf folders also
+hold the harness modules, which the proofs tx_fifo_space, rx_buf_space,
+rx_stream and rx_close share, each selecting its own group of properties by
+a define. A harness instantiates the block, drives its inputs freely within
+assumptions taken from the unit's interface, keeps a small reference model
+where a property needs one, and checks the properties as immediate
+assertions. Internal signals are read by hierarchical name, and the RTL is
+never changed.
 
 The prover reads only immediate assertions and single-expression clocked
 properties, so each RTL file is read from a copy with its assertion
@@ -26,8 +27,18 @@ after the enable, held until the next read, contents not reset). A read of
 the address written in the same clock returns an arbitrary word, which
 stands for the X of the macro model.
 
-Every harness asserts reset in its first clock. Only the APB proof also
-asserts reset at arbitrary later clocks.
+Every harness asserts reset in its first clock. Only the apb and host_cir
+proofs also assert reset at arbitrary later clocks.
+
+An induction whose invariants the solver cannot decide together may be
+split into parts. Each invariant then carries a part name as an attribute,
+and the proof script holds one task per part. A task asserts the
+invariants of its own part and turns those of the other parts into
+assumptions delayed by one clock, so they hold in every clock before the
+induction step but not in the step itself. When every task passes, the
+whole set is inductive, because the first clock in which any invariant
+fails would be a step that one task covers. rx_buf_space is proved this
+way.
 
 2 Running
 =========
@@ -37,10 +48,12 @@ the proved properties bound in as concurrent SVA (section 5). It fails when
 a proof ends in anything but PASS (a failed assertion, an induction that
 does not close, a time-out or a tool error) unless the proof is listed in
 dv/formal/known_issues.txt, and it fails when any SVA rerun fails. The
-time-out is 600 s for tx_fifo, tx_fifo_space, rx_buf and rx_abort and 300 s
-for the others. ``make formal-NAME`` runs one proof. Logs, traces and the
-status of each proof are written to build/formal. The proofs use the smtbmc
-engine with the yices or bitwuzla solver.
+time-out is 600 s for tx_fifo, tx_fifo_space, rx_buf and rx_abort, 400 s
+for each part of rx_buf_space and 300 s for the others. The parts of a
+split proof run three at a time (FORMAL_TASK_JOBS), and the proof passes
+only when every part passes. ``make formal-NAME`` runs one proof. Logs,
+traces and the status of each proof are written to build/formal. The proofs
+use the smtbmc engine with the yices or bitwuzla solver.
 
 3 Proofs
 ========
@@ -56,26 +69,31 @@ proof holds in every reachable state.
 ==============  ============================  =================  ===========  ========
 Proof           Block and size                Bound              Result       Run time
 ==============  ============================  =================  ===========  ========
-tx_fifo         mub_tx_fifo, 4 words,         BMC, 12 clocks     PASS         33 s
+tx_fifo         mub_tx_fifo, 4 words,         BMC, 12 clocks     PASS         18 s
                 2 length entries
-tx_fifo_space   mub_tx_fifo, 4 words,         BMC, 10 clocks     PASS         33 s
+tx_fifo_space   mub_tx_fifo, 4 words,         BMC, 10 clocks     PASS         25 s
                 2 length entries
-tx_fifo_cut     mub_tx_fifo, 512 words,       k-induction, 6     PASS         2 s
+tx_fifo_cut     mub_tx_fifo, 512 words,       k-induction, 6     PASS         1 s
                 512 length entries
-rx_buf          mub_rx_buf, full size         BMC, 22 clocks     PASS         77 s
-rx_buf_space    mub_rx_buf, full size         k-induction, 8     UNKNOWN      4 s
-rx_stream       mub_rx_buf, full size         k-induction, 8     PASS         3 s
-rx_close        mub_rx_buf, full size         BMC, 40 clocks     PASS         17 s
-rx_abort        mub_rx, full size             BMC, 56 clocks     PASS         82 s
-host_commit     mub_host_bank with            k-induction, 12    PASS         32 s
+rx_buf          mub_rx_buf, full size         BMC, 22 clocks     PASS         37 s
+rx_buf_space    mub_rx_buf, full size         k-induction, 1,    PASS         25 s
+                                              six parts
+rx_stream       mub_rx_buf, full size         k-induction, 8     PASS         2 s
+rx_close        mub_rx_buf, full size         BMC, 40 clocks     PASS         8 s
+rx_abort        mub_rx, full size             BMC, 56 clocks     PASS         44 s
+host_commit     mub_host_bank with            k-induction, 12    PASS         12 s
                 mub_host_seq
-apb             mub_host                      k-induction, 4     PASS         14 s
+apb             mub_host                      k-induction, 4     PASS         3 s
+host_cir        mub_host_regs                 k-induction, 10    PASS         3 s
 ==============  ============================  =================  ===========  ========
 
-The run times are those of one ``make formal`` with two make jobs on a
-shared machine whose load average was about 40 on 8 cores. Alone, on the
-same machine, tx_fifo took 27 s and tx_fifo_space 24 s. rx_buf_space ends
-UNKNOWN because its induction step fails (section 4).
+The run times were measured by one ``make formal BUILD=build/formal``,
+which runs the proofs one after another and took 194 s with the SVA
+reruns, on a shared machine whose load average fell from about 40 to 17 on
+8 cores during the run. The six parts of rx_buf_space took from 3 s
+(reader) to 23 s (slot_length) each, three at a time. An earlier run at a
+load average of 40 to 50 took 67 s for rx_buf_space, with 66 s for
+slot_length.
 
 3.2 Transmit packet FIFO
 ------------------------
@@ -177,6 +195,7 @@ rx_buf          A queued packet is offered within four clocks while TREADY
                 is high.
 rx_buf_space    The written and reserved words never exceed the 512-word
                 buffer, so payload never takes a trailer's room.
+rx_buf_space    A read never addresses the word written in the same clock.
 rx_stream       The output stage never holds more than two beats, its write
                 slot follows its read slot, and a stalled beat stays offered
                 and unchanged.
@@ -184,7 +203,48 @@ rx_close        An accepted close leaves its packet queued within 23 clocks,
                 with the full quality division.
 ==============  ================================================================
 
-3.4 Run time of rx_buf
+3.4 Trailer reserve invariants
+------------------------------
+
+The difference of the write and read pointers is not inductive alone. From
+a state that reset cannot reach, the read pointer passes the write pointer
+and the difference wraps. rx_buf_space therefore ties the pointers to the
+packets that own the words between them, which in buffer order are the
+packet being read, the queued packets in descriptor order, the packet in
+the closer and the packer's words. The harness records each queued
+packet's end pointer when its descriptor is pushed, so that every
+invariant compares neighbours only. A sum of the packet lengths over the
+descriptor window was tried first, and the solver did not finish its
+induction step within 10 minutes. Distances are taken ahead of the read
+pointer, modulo 1,024. The invariants of each part are given in the
+following table, and every one is proved.
+
+============  ================================================================
+Part          Invariants
+============  ================================================================
+reserve       The written and reserved words are at most 512. The reserved
+              packets are the open or closing frame plus the closer's packet,
+              and the reserved words are four per reserved packet less the
+              trailer words already written. The closer state is valid, and
+              the packer holds no word outside a frame or while the closer is
+              busy. The write pointer is the closer's start plus the closer's
+              and the packer's words, and the closer's start lies within the
+              used words. The queued plus reserved packets are at most eight,
+              and the descriptor write index is the read index plus the count.
+reader        The reader's end is its remaining words ahead of the read
+              pointer and is not beyond the closer's start. An active reader
+              has one to four trailer words left, all four while data words
+              remain, and an idle reader has none. The read and write
+              addresses differ whenever both are used.
+slot_length   Every queued packet ends its data words plus four trailer words
+              after the end of the packet before it, or after the reader's
+              end for the oldest.
+slot_order    Every queued packet ends after it starts.
+slot_reader   Every queued packet ends after the reader's end.
+slot_closer   No queued packet ends beyond the closer's start.
+============  ================================================================
+
+3.5 Run time of rx_buf
 ----------------------
 
 Each step of the rx_buf search costs several times the one before, from the
@@ -197,7 +257,7 @@ two queued frames, with the first packet delivered, at clock 18, and did
 not reach the second packet's last beat within 22 clocks. A single run at
 a depth of 24 clocks took 81 s and passed.
 
-3.5 Receive abort
+3.6 Receive abort
 -----------------
 
 rx_abort takes the whole receive back end (mub_rx) with every input free
@@ -212,7 +272,7 @@ each. The bound is checked only for aborts in the first 8 clocks of the
 56-clock search. The same proof with a bound of 40 clocks fails, so the
 bound is close to the closer's real worst case.
 
-3.6 Bank commit and generation
+3.7 Bank commit and generation
 ------------------------------
 
 host_commit connects mub_host_bank and mub_host_seq as mub_host does, with
@@ -247,40 +307,75 @@ Abort            An abort leaves the sequencer idle or re-arming in the
                  A re-arm with no command is listening in the next clock.
 ===============  ==========================================================
 
-3.7 APB4 port
+3.8 APB4 port
 -------------
 
-apb takes the whole host unit with free APB4 inputs, free events from the
-other units and a reset that may be asserted in any clock. The properties
-are that PREADY is high only in an access phase (PSEL and PENABLE) while
-reset is high and was high in the clock before, that PSLVERR is high only
-with PREADY, that every access phase out of reset completes with no wait
-state, that PRDATA is zero unless a read completes without error, and that
-bits 5:0 of the device time are zero.
+apb takes the whole host unit with free APB4 inputs, free events and
+estimate responses from the other units and a reset that may be asserted in
+any clock. The properties are that PREADY is high only in an access phase
+(PSEL and PENABLE) while reset is high and was high in the clock before,
+that PSLVERR is high only with PREADY, that every access phase out of reset
+but a CIR_RE read completes with no wait state, that PRDATA is zero unless
+a read completes without error, and that bits 5:0 of the device time are
+zero. The wait states of a CIR_RE read depend on the channel estimate
+unit's answer, so their bound is proved by host_cir.
 
-4 Known failure
-===============
+3.9 Channel estimate readout
+----------------------------
 
-rx_buf_space fails. In the clock in which the closer writes the previous
-frame's partial word (C_FLUSH), o_can_reserve is computed from the free
-count before that write. A reservation granted in that clock raises the
-written and reserved words to 513 of 512. The induction step shows it
-from a state with 504 words used and one trailer reserved. Such a
-reservation happens in mub_rx when an SFD closes the frame in progress,
-because the new frame's promotion waits only for the close to be
-accepted. With TREADY low the last trailer word of the new frame then
-overwrites the oldest unread word. The base case from reset passes to 8
-clocks, and no bounded proof from reset reaches a nearly full buffer. The
-failure is listed in dv/formal/known_issues.txt.
+host_cir takes mub_host_regs alone, with free APB4 inputs, free views and
+events and a reset that may be asserted in any clock. Its assumptions are:
+
+* an access phase that does not see PREADY is held into the next clock with
+  the same address, direction, data and strobes;
+* the estimate read port answers every bin request exactly once, within 4
+  clocks, and gives no response without a request, and reset clears it
+  together with the register block.
+
+The read port of mub_cir answers in exactly 4 clocks (its assertion
+response_a), which the assumption covers. The properties are given in the
+following table.
+
+================  ==========================================================
+Topic             Property
+================  ==========================================================
+Bounded wait      In a CIR_RE read, PREADY is high by the eighth clock of
+                  the access phase, that is, after at most 7 wait states.
+No wait           Every access phase out of reset that is not a CIR_RE read
+                  completes in its first clock.
+Refusal           A CIR_RE read that starts while CIR_INFO.VALID is clear
+                  completes in its first clock with PSLVERR.
+Response          PREADY is high only in an access phase out of reset, and
+                  PSLVERR only with PREADY. PRDATA is zero unless a read
+                  completes without error.
+Requests          A bin request is made only by a CIR_RE read while VALID is
+                  set, and never while one is outstanding.
+Wait count        The wait states so far equal the clocks since the read's
+                  request, so a CIR_RE read waits exactly as long as the
+                  read port takes, at most 4 clocks.
+================  ==========================================================
+
+The interface specification (section 5.10) bounds the wait at 8 clocks
+after the access phase starts. The proof checks the stricter reading, in
+which PREADY falls within the first 8 clocks of the access phase.
+
+4 Known failures
+================
+
+No proof is listed in dv/formal/known_issues.txt. rx_buf_space first found
+that a reservation granted in the closer's flush clock could overbook the
+buffer by the partial word written in that clock. mub_rx_buf now counts
+that word in o_can_reserve, and the same fault applied to a copy of the
+RTL makes the proof fail (section 6).
 
 5 Properties in simulation
 ==========================
 
 Every property above that can be written without the harness's model is
 also a concurrent assertion, either in the RTL or in a checker bound into
-the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 14 unit tests of
+the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 16 unit tests of
 the transmit path, the receive back end and the host with the checkers
-bound in, and all 14 passed in the simulator. The correspondence is given
+bound in, and all 16 passed in the simulator in the run of section 3.1. The correspondence is given
 in the following table.
 
 ==============  =============================================================
@@ -304,14 +399,25 @@ host_commit     f_apply_once, f_apply_bank, f_apply_timed, f_apply_free,
                 f_replace, f_abort_idle, f_rearm_listen, f_tx_generation,
                 and in the RTL a_gen_only_on_apply, a_bank_only_on_apply,
                 a_no_apply_in_frame, a_no_commit_in_frame
-apb             f_no_wait, f_read_data_zero, and in the RTL
-                a_ready_in_access, a_err_with_ready, a_no_ready_in_reset
+apb             f_no_wait, f_read_data_zero, f_ready_in_access,
+                f_err_with_ready, and in the RTL a_no_ready_in_reset
+host_cir        f_cir_wait_bounded, f_cir_refused_at_once, f_no_wait,
+                f_ready_in_access, f_err_with_ready, f_read_data_zero,
+                f_one_request, f_cir_done_on_response, and in the RTL
+                a_cir_wait_bounded, a_cir_bin_awaited, a_cir_issue_readable
 ==============  =============================================================
 
 The order and content properties of tx_fifo and rx_buf (octet tags, trailer
 frame numbers, octet counts), the held-word model of tx_fifo_space, the
-RX-frame generation check and the device-time check exist only in the
-harnesses. In simulation the unit tests compare frame data with the
+invariants of rx_buf_space, the RX-frame generation check and the
+device-time check exist only in the harnesses.
+
+The unit test behind sva_host_cir also answers bin requests later than the
+read port does (up to 8 clocks), to test the wait states themselves. The
+checker therefore applies f_cir_wait_bounded only while the outstanding
+request is no older than 4 clocks, which is the proof's assumption written
+as a condition. Without that condition the property failed in the test's
+8-clock case, as expected. In simulation the unit tests compare frame data with the
 reference model instead.
 
 6 Planted faults
@@ -333,11 +439,21 @@ rx_buf          FAIL         trailer word 0 with its bit 0 inverted
 apb             FAIL         PREADY in the setup phase
 rx_close        FAIL         closer held in its third trailer state after the
                              short divider exit
+rx_buf_space    UNKNOWN      reservation granted in the flush clock without
+                             room for the partial word (``+ flush_wr``
+                             removed from o_can_reserve)
+rx_buf_space    UNKNOWN      descriptor length one word longer than the packet
+                             (slot_length part)
+host_cir        FAIL         CIR_RE read never refused while VALID is clear
+                             (cir_re_refused tied low)
 ==============  ===========  ===================================================
 
-The first fault needs 379 stored words to show, so the bounded base case
-does not reach it and the induction step fails instead. ``make formal``
-counts that as a failure.
+The first fault needs 379 stored words to show, and the rx_buf_space fault
+a nearly full buffer, so the base case does not reach them and the
+induction step fails instead (in the reserve and slot_length parts for rx_buf_space).
+``make formal`` counts that as a failure. host_cir was also run with the
+read port's latency raised to 8 clocks in a copy of its harness, and its
+base case then failed on the bounded wait, as it should.
 
 The bound checkers of section 5 were checked the same way. A checker
 asserting that TREADY is always low failed in sva_tx_lengths, and
@@ -350,7 +466,7 @@ The following was not proved:
 
 * the AXI4-Stream and APB4 ports of mub_top as a whole, which is too large
   for the prover, so the ports are proved on mub_rx_buf and mub_host;
-* packet order across two RX packets (section 3.4), and any order property
+* packet order across two RX packets (section 3.5), and any order property
   beyond 12 clocks in the transmit FIFO;
 * the RX buffer with octets arriving while the closer is busy, and the
   order proof with a non-zero quality denominator;
@@ -359,4 +475,10 @@ The following was not proved:
 * the abort progress of mub_acq, mub_cir, mub_fp and mub_rake, and the
   re-arm within 333 cycles at the top level (only the sequencer's abort, the
   RX closer bound and the abort of mub_rx are proved);
-* reset in mid-operation, except in the apb proof.
+* reset in mid-operation, except in the apb and host_cir proofs;
+* the read port's latency of 4 clocks, which host_cir assumes and which
+  only the concurrent assertion response_a of mub_cir_read checks in
+  simulation, and the readout with mub_cir connected, whose wait bound is
+  not proved;
+* the content of the CIR_RE and CIR_IM words and the advance of
+  CIR_CTRL.BIN, which the unit and top-level tests check.

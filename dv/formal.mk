@@ -60,18 +60,39 @@ formal-rtl:
 # ------------------------------------------------------------------------------
 # One proof
 # ------------------------------------------------------------------------------
-# A proof that does not finish within its own time-out counts as failed.
+# A proof that does not finish within its own time-out counts as failed. A
+# script with tasks is a proof in parts: every task runs in its own folder,
+# FORMAL_TASK_JOBS at a time, and the proof passes only when all of them do.
+FORMAL_TASK_JOBS ?= 3
+
 formal-%: formal-rtl FORCE
-	@rm -rf $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.status
+	@rm -rf $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.part_* $(FORMAL_BUILD)/$*.status
 	@echo "formal $*"
 	@start=$$(date +%s); \
-	  (cd dv/formal/$* && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1; \
-	  rc=$$?; end=$$(date +%s); \
-	  status=$$(cat $(FORMAL_BUILD)/$*/status 2>/dev/null | awk '{ print $$1 }'); \
+	  tasks=$$(awk '/^\[tasks\]/ { t = 1; next } /^\[/ { t = 0 } t && NF { print $$1 }' dv/formal/$*/$*.sby); \
+	  if [ -n "$$tasks" ]; then \
+	    echo "$$tasks" | xargs -P $(FORMAL_TASK_JOBS) -I {} sh -c \
+	      'cd dv/formal/$* && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$*.part_{} $*.sby {} \
+	         > $(abspath $(FORMAL_BUILD))/$*.part_{}.log 2>&1; \
+	       echo "{}: $$(cut -d" " -f1 $(abspath $(FORMAL_BUILD))/$*.part_{}/status 2>/dev/null || echo ERROR)"' \
+	      > $(FORMAL_BUILD)/$*.log 2>&1; \
+	    rc=0; status=PASS; \
+	    for t in $$tasks; do \
+	      s=$$(awk '{ print $$1 }' $(FORMAL_BUILD)/$*.part_$$t/status 2>/dev/null); \
+	      cat $(FORMAL_BUILD)/$*.part_$$t.log >> $(FORMAL_BUILD)/$*.log 2>/dev/null; \
+	      [ "$$s" = PASS ] || { [ "$$status" != PASS ] || status=$${s:-ERROR}; }; \
+	    done; \
+	  else \
+	    (cd dv/formal/$* && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1; \
+	    rc=$$?; \
+	    status=$$(cat $(FORMAL_BUILD)/$*/status 2>/dev/null | awk '{ print $$1 }'); \
+	  fi; \
+	  end=$$(date +%s); \
 	  [ $$rc -eq 0 ] && [ "$$status" = PASS ] || status=$${status:-ERROR}; \
 	  [ $$rc -eq 0 ] || [ "$$status" != PASS ] || status=ERROR; \
 	  echo "$$status" > $(FORMAL_BUILD)/$*.status; \
 	  echo "formal $*: $$status in $$((end - start)) s"; \
+	  if [ -n "$$tasks" ]; then head -n $$(echo "$$tasks" | wc -l) $(FORMAL_BUILD)/$*.log | sed 's/^/  /'; fi; \
 	  if [ "$$status" != PASS ]; then grep -E 'Assert failed|summary: (failed|engine|counterexample)' $(FORMAL_BUILD)/$*.log | head -n 20; fi
 
 FORCE:

@@ -4,6 +4,7 @@
 
 module formal_apb
   import mub_pkg::*;
+  import mub_reg_pkg::*;
 (
     input logic                i_clk,
     input logic                rst_in,
@@ -17,7 +18,8 @@ module formal_apb
     input mub_tx_stat_s        tx_stat,
     input mub_acq_evt_s        acq_evt,
     input mub_rx_evt_s         rx_evt,
-    input mub_ts_s             ts
+    input mub_ts_s             ts,
+    input mub_cir_rsp_s        cir_rsp
 );
 
   // ===========================================================================
@@ -35,18 +37,19 @@ module formal_apb
 
   assign rst_n = !init_r && rst_in;
 
-  logic        [      31:0] prdata;
-  logic                     pready;
-  logic                     pslverr;
-  logic                     irq;
-  logic        [TIME_W-1:0] time_now;
-  mub_cfg_s                 cfg;
-  mub_live_s                live;
-  mub_tx_cmd_s              tx_cmd;
-  mub_rx_cmd_s              rx_cmd;
-  logic                     ant_sel;
-  logic                     rf_tx_en;
-  logic                     rf_rx_en;
+  logic         [      31:0] prdata;
+  logic                      pready;
+  logic                      pslverr;
+  logic                      irq;
+  logic         [TIME_W-1:0] time_now;
+  mub_cfg_s                  cfg;
+  mub_live_s                 live;
+  mub_tx_cmd_s               tx_cmd;
+  mub_rx_cmd_s               rx_cmd;
+  logic                      ant_sel;
+  logic                      rf_tx_en;
+  logic                      rf_rx_en;
+  mub_cir_req_s              cir_req;
 
   mub_host dut (
       .i_clk     (i_clk),
@@ -71,6 +74,8 @@ module formal_apb
       .i_acq_evt (acq_evt),
       .i_rx_evt  (rx_evt),
       .i_ts      (ts),
+      .o_cir_req (cir_req),
+      .i_cir_rsp (cir_rsp),
       .o_ant_sel (ant_sel),
       .o_rf_tx_en(rf_tx_en),
       .o_rf_rx_en(rf_rx_en)
@@ -84,8 +89,11 @@ module formal_apb
     if (pready) assert (psel && penable && rst_n && rst_n_prev_r);
     if (pslverr) assert (pready);
 
-    // No wait state once out of reset
-    if (psel && penable && rst_n && rst_n_prev_r) assert (pready);
+    // No wait state once out of reset, except in a CIR_RE read, whose bound
+    // is proved on the register block with the read port's latency
+    if (psel && penable && rst_n && rst_n_prev_r) begin
+      if (pwrite || paddr[11:2] != REG_CIR_RE[11:2]) assert (pready);
+    end
 
     // Read data is zero unless a read completes without error
     if (!(pready && !pwrite && !pslverr)) assert (prdata == '0);

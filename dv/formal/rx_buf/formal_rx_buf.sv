@@ -226,9 +226,36 @@ module formal_rx_buf
   // Properties
   // ===========================================================================
 `ifdef FORMAL_SPACE
-  // Unbounded proof of the trailer reserve, with the invariants that make it
-  // inductive
-  logic [3:0] trailer_written;
+  // Unbounded proof of the trailer reserve. The words between the read and
+  // write pointers are laid out as the reader's packet, the queued packets in
+  // descriptor order, the closer's packet and the packer's words. Each queued
+  // packet's end pointer is kept in the harness so that every invariant
+  // compares neighbours only, because a sum over the queue window does not
+  // close in reasonable time.
+  localparam int PTR_W = BUF_PTR_W;
+
+  logic [PTR_W-1:0] end_r           [DESC_DEPTH];
+  logic [      3:0] trailer_written;
+  logic [PTR_W-1:0] closer_words;
+  logic [PTR_W-1:0] reader_words;
+  logic [PTR_W-1:0] reader_end;
+  logic [PTR_W-1:0] closer_start;
+  logic [PTR_W-1:0] last_end;
+  logic [      2:0] slot_rank       [DESC_DEPTH];
+  logic             slot_queued     [DESC_DEPTH];
+  logic [PTR_W-1:0] slot_start      [DESC_DEPTH];
+
+  function automatic logic [PTR_W-1:0] ahead(input logic [PTR_W-1:0] pointer);
+    return pointer - dut.rd_ptr_r;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < DESC_DEPTH; j++) end_r[j] <= '0;
+    end else if (dut.desc_push) begin
+      end_r[dut.desc_wr_r] <= dut.wr_ptr_r + 1'b1;
+    end
+  end
 
   always_comb begin
     case (dut.state_r)
@@ -239,14 +266,68 @@ module formal_rx_buf
     endcase
   end
 
+  // Packet boundaries
+  always_comb begin
+    closer_words = (dut.state_r == 3'd0) ? '0 : PTR_W'(dut.snap_words_r) + PTR_W'(trailer_written);
+    reader_words = PTR_W'(dut.data_left_r) + PTR_W'(dut.tr_left_r);
+    reader_end   = dut.rd_ptr_r + reader_words;
+    last_end     = '0;
+    for (int j = 0; j < DESC_DEPTH; j++) begin
+      if (3'(j) == dut.desc_wr_r - 1'b1) last_end = end_r[j];
+    end
+    closer_start = (dut.desc_cnt_r == '0) ? reader_end : last_end;
+    for (int j = 0; j < DESC_DEPTH; j++) begin
+      slot_rank[j]   = 3'(j) - dut.desc_rd_r;
+      slot_queued[j] = 4'(slot_rank[j]) < dut.desc_cnt_r;
+      slot_start[j]  = (slot_rank[j] == '0) ? reader_end : end_r[(j+DESC_DEPTH-1)%DESC_DEPTH];
+    end
+  end
+
+  // Each invariant carries the name of its part. A full run asserts them all,
+  // and the solver does not finish that. The proof script runs one part at a
+  // time instead, asserting its own invariants and assuming those of the other
+  // parts one clock late, that is, in the clock before the step. Every part
+  // passing makes the whole set inductive, because a first violation would be
+  // a step that one part's run covers.
   always_comb begin
     if (rst_n) begin
-      assert (11'(dut.used) + 11'(dut.resv_words_r) <= 11'(BUF_DEPTH));
-      assert (2'(open_r) + 2'(pending_r) + 2'(dut.state_r != 3'd0) == dut.resv_pkts_r);
-      assert (dut.resv_words_r == {dut.resv_pkts_r, 2'b00} - trailer_written);
-      assert (dut.state_r <= 3'd6);
-      assert (5'(dut.desc_cnt_r) + 5'(dut.resv_pkts_r) <= 5'(DESC_DEPTH));
-      assert (!(open_r && pending_r));
+      // Reserve, packer and closer
+      (* space_part = "reserve" *) assert (11'(dut.used) + 11'(dut.resv_words_r) <= 11'(BUF_DEPTH));
+      (* space_part = "reserve" *) assert (2'(open_r) + 2'(pending_r) + 2'(dut.state_r != 3'd0) == dut.resv_pkts_r);
+      (* space_part = "reserve" *) assert (dut.resv_words_r == {dut.resv_pkts_r, 2'b00} - trailer_written);
+      (* space_part = "reserve" *) assert (dut.state_r <= 3'd6);
+      (* space_part = "reserve" *) assert (!(open_r && pending_r));
+      (* space_part = "reserve" *) assert (open_r || pending_r || dut.words_r == '0);
+      (* space_part = "reserve" *) assert (dut.state_r == 3'd0 || dut.words_r == '0);
+      (* space_part = "reserve" *) assert (dut.wr_ptr_r - closer_start == closer_words + PTR_W'(dut.words_r));
+      (* space_part = "reserve" *) assert (ahead(closer_start) <= dut.used);
+      (* space_part = "reserve" *) assert (5'(dut.desc_cnt_r) + 5'(dut.resv_pkts_r) <= 5'(DESC_DEPTH));
+      (* space_part = "reserve" *) assert (dut.desc_wr_r == dut.desc_rd_r + dut.desc_cnt_r[2:0]);
+
+      // Reader
+      (* space_part = "reader" *) assert (ahead(reader_end) == reader_words);
+      (* space_part = "reader" *) assert (reader_words <= ahead(closer_start));
+      if (dut.rd_active_r) begin
+        (* space_part = "reader" *) assert (dut.tr_left_r != '0 && dut.tr_left_r <= 3'(TRAILER_WORDS));
+        if (dut.data_left_r != '0)
+          (* space_part = "reader" *) assert (dut.tr_left_r == 3'(TRAILER_WORDS));
+      end else begin
+        (* space_part = "reader" *) assert (dut.data_left_r == '0 && dut.tr_left_r == '0);
+      end
+      if (dut.wr_en && dut.rd_en) begin
+        (* space_part = "reader" *) assert (dut.wr_ptr_r[BUF_AW-1:0] != dut.rd_ptr_r[BUF_AW-1:0]);
+      end
+
+      // Queued packets, each between its neighbours
+      for (int j = 0; j < DESC_DEPTH; j++) begin
+        if (slot_queued[j]) begin
+          (* space_part = "slot_length" *)
+          assert (end_r[j] - slot_start[j] == PTR_W'(dut.desc_r[j].data_words) + PTR_W'(TRAILER_WORDS));
+          (* space_part = "slot_order" *) assert (ahead(slot_start[j]) < ahead(end_r[j]));
+          (* space_part = "slot_reader" *) assert (ahead(reader_end) < ahead(end_r[j]));
+          (* space_part = "slot_closer" *) assert (ahead(end_r[j]) <= ahead(closer_start));
+        end
+      end
     end
   end
 `elsif FORMAL_CLOSE
