@@ -20,8 +20,9 @@ mub_rake_store         2,048-sample delay of the stream in mub_ram_1r1w
 mub_rake_finger        chip timing, despreading and hold of one finger
 mub_rake_mrc           finger scheduler, two complex multipliers, three-block
                        combining buffer
-mub_rake_track         pilot phase loop, amplitude, drift accumulator, phase
-                       correction and symbol output
+mub_rake_track         pilot phase loop, amplitude, drift accumulator, slip
+                       schedule, phase correction and symbol output
+mub_rake_center        mean position of the path over the channel estimate
 mub_rake_cordic        iterative CORDIC, vectoring and rotation
 mub_rake_pkg           widths, loop constants and private types
 =====================  ==========================================================
@@ -61,34 +62,69 @@ and would add only noise at full weight, about 3 dB of loss.
 The finger holds the position of its next chip sample relative to lane 0
 of the delayed word. It counts down by three each clock until its first
 chip, then takes one or two chips per clock (the average is 1.5) and stays
-within 0 to 2. A skip moves the next chip three samples on instead of two,
-and a repeat one sample. All fingers apply a slip in the same clock.
+within 0 to 2. A slip is applied only between chip 255 of one block and
+chip 0 of the next. A skip makes that gap three samples instead of two,
+and a repeat one sample. Every finger applies a slip at the start of the
+same block of its own path, so each block of each finger is despread on
+one sample grid and the slip reaches every finger at the same chip of the
+frame (section 6). A slip inside a block would shift the later chips of
+that block by one sample, and the symbols of the block would no longer be
+orthogonal wherever that changes the finger's gain.
 
-The reference for bin 0 is taken from tl.sfd_idx. That index is the floor
-of the tracked peak position, while the estimate's bins sit on the integer
-grid of the tracked peak at the estimate's first pair. For a path on a
-whole sample the position hovers at the boundary, and its floor can flip
-by one between the two, which puts every finger one sample off. The unit
-therefore latches tl.peak_frac at the estimate's first pair (or at
-tl.frame_start) and compares it with tl.peak_frac at tl.sfd. When the
-fractional part has moved by more than 31/64 up, or by more than 32/64
-down, the reference moves one sample the same way. Without this, a frame
-whose tracked position crosses the boundary loses the signal of one of
-the two plateau fingers, about 6 dB.
+The reference for bin 0 is taken from tl.sfd_idx, the floor of the
+tracked peak position at the last SFD pair, and is moved by whole samples
+so that the fingers stay on the sample grid of the estimate. Each bin of
+the estimate is the sum of its pairs, and the path moves while they are
+taken, so the taps describe the path at its mean position over those
+pairs, their centre. The unit therefore takes the motion from the centre
+to the SFD pair and on to 768 samples into the header, rounds it to whole
+samples, which move the reference, and starts the drift accumulator at
+the remainder (section 6). For a path on a whole sample the tracked
+position hovers at the boundary and its floor can flip between the
+estimate and the SFD, and this rounding also takes such a flip out.
+Without it a frame loses the signal of one of the two plateau fingers,
+about 6 dB.
+
+The centre is found by mub_rake_center, in 1/64 sample from the tracked
+position at the estimate's first pair (tl.peak_frac latched with
+tl.est_start, or at tl.frame_start when no estimate pair comes). It
+follows tl.pair from tl.est_start and repeats the estimate's own rules:
+the motion u_n of each pair from the change of tl.peak_frac, the bin
+offset S_n (a step at the first pair of a group when u_n is more than 32
+off 64 S_(n-1)), and the choice of pairs (N_cir pairs, or the whole
+folded groups, or the open group when none was folded, at a stop). The
+tracked position is still settling during the first pairs of a frame
+(about 0.2 sample late at the estimate's first pair at -40 ppm, from the
+tl.pair prints of the integration bench in its verbose mode), so the
+centre is taken back from the SFD pair z with the drift D of tl.drift at
+the SFD, per pair:
+
+.. code-block:: text
+
+   centre = u_z - D (z - (cnt - 1) / 2) - 64 mean(S_n)
+
+where the estimate holds pairs 0 to cnt - 1. The mean of S_n is found by
+a 20-step restoring division when the estimate ends, and a 16 x 16
+multiply, its rounding and two subtractions follow tl.sfd, six clocks in
+all. With no
+estimate pair the centre is zero.
 
 3.2 Arming
 ----------
 
 A frame starts once its SFD (tl.sfd) and its fingers (i_fingers.valid)
-have both arrived after tl.frame_start. The run control then takes one
-clock to form the distance from the delayed stream to bin 0's first chip
-sample (a 34-bit subtraction), one to check that it fits the 14-bit finger
-counters, and one to load the 16 counters. The fingers and the SFD must
-therefore arrive before the input index passes about tl.sfd_idx + 1,780, or the
-earliest possible finger (bin 0) has already passed its first chip. A
-finger that is late, or whose bin puts it out of the counter's reach,
-stays off for the frame, is left out of the finger count and raises the
-assertion a_fingers_in_time.
+have both arrived after tl.frame_start, the centre is known and the
+reference has settled (seven clocks after the last change). The run
+control then takes one clock to form the distance from the delayed stream
+to bin 0's first chip sample (a 34-bit subtraction), one to check that it
+fits the 14-bit finger counters, and one to load the 16 counters. The
+centre and the settling take 14 clocks after tl.sfd, or about 30 when the
+SFD itself ends the estimate (the fingers then come some 300 clocks later
+anyway). The fingers and the SFD must therefore arrive before the input
+index passes about tl.sfd_idx + 1,740, or the earliest possible finger
+(bin 0) has already passed its first chip. A finger that is late, or whose bin puts it out of
+the counter's reach, stays off for the frame, is left out of the finger
+count and raises the assertion a_fingers_in_time.
 
 3.3 Despreading
 ---------------
@@ -177,25 +213,35 @@ because a fast transmitter both raises the carrier and brings its samples
 earlier. The reciprocal table covers carrier_ratio2 from 6 to 16 and clamps
 outside it. No divide operator is used.
 
-The accumulator adds three times the rate each clock from the clock in
-which the tracked path's first header chip passes. It starts at the
-remainder of section 3.1, the part of the path's motion since the
-estimate that the whole-sample reference could not take up, so a slip
-comes when the path is half a sample off its taps and not later. It wraps
-at plus or minus half a sample, and a wrap upward is a skip (paths move
-later, positive drift as in the design description, section 3.5) and a
-wrap downward a repeat. Fingers that have not yet started ignore slips.
-This is safe while the first slip comes after the latest finger has
-started, at most 767 samples after the tracked path. A remainder close to
-half a sample can bring that slip earlier at high drift, in which case the
-late finger is off by one sample.
+The accumulator holds the path's offset from the fingers' grid as it will
+be 768 samples after the tracked path's current sample, which is one and
+a half blocks. It starts at the remainder of section 3.1 in the clock in
+which the tracked path's first header chip passes, and adds three times
+the rate each clock. When it passes plus or minus half a sample, a slip is
+scheduled for the tracked path's block after next (a skip upward, as paths
+move later with positive drift, design description section 3.5, and a
+repeat downward). The slip then lands at a block start between 512 and
+1,024 samples after the crossing, so within a quarter block of the time at
+which the path is half a sample off its taps. The accumulator drops by one
+sample when the tracked path enters the block before the slipped one.
+
+The slip goes to the fingers as a direction and a two-bit block number.
+Each finger keeps it and applies it at the start of that block of its own
+path. Fingers lie from 256 samples ahead of the tracked path to 767 behind
+it, so the block after next is still ahead of every finger and at most
+three block starts away, and two bits name it. A finger that has not yet
+started keeps the slip as well. The next slip can come only after the
+previous one has reached the tracked path, and slips are more than three
+blocks apart below about 600 ppm, so one slip at a time is kept
+(assertions a_slip_applied and a_one_pending).
 
 7 Frame control
 ===============
 
 The unit keeps two copies of each frame's settings. The collecting copy
-latches the carrier-ratio reciprocal at tl.frame_start, then the SFD index
-and drift at tl.sfd and the fingers at i_fingers.valid. The running copy
+latches the carrier-ratio reciprocal and N_cir at tl.frame_start, follows
+the pairs of the estimate, and latches the SFD index, drift and fraction
+at tl.sfd and the fingers at i_fingers.valid. The running copy
 takes it over when the previous frame has ended, so acquisition may start
 the next frame while this one drains. A new tl.frame_start replaces an
 unfinished collecting copy, and tl.abort clears it.
@@ -240,7 +286,8 @@ Weighted symbol        22        product / 2^8
 Combined symbol        26        sum over 16 fingers
 CORDIC datapath        30        combined pilot sum and gain
 Phase, frequency       16, 24    2^-16 cycle, 2^-24 cycle per block
-Drift rate, acc.       26, 30    2^-30 sample per sample, wraps at 1/2
+Drift rate, acc.       26, 32    2^-30 sample per sample, slip at 1/2
+Estimate centre        8         1/64 sample
 Output symbol, amp     16        combined / 2^13
 =====================  ========  ===========================================
 
@@ -259,38 +306,68 @@ rx_cmd.abort directly. Each path gets one finger with its true gain on bin
 shows in the estimate. Each symbol is scaled by 10 / sym.amp and
 compared with the symbol sent.
 
+The cases slip_center and late_finger use a band-limited channel instead,
+which interpolates linearly between the held DAC samples, with a
+fractional delay of 0.3 sample. In slip_center the testbench also sends
+the preamble pairs on tl (tl.pair, tl.est_start, tl.peak_frac, the SFD
+pair with tl.sfd) and gives the taps that the channel estimate would
+measure over its eight pairs, with the estimate's bin steps. The tracked
+position it sends starts 0.2 sample late and settles over the eight
+pairs, as the acquisition loop does. The late_finger cases send no pairs
+and take the taps at one position, a given motion before the SFD pair.
+
 Its cases are given in the following table. Every case also checks the
 output contract (first on the first of 12, exactly 12 per block, the block
 count of the frame, no symbol after the end, an abort or a stop) and a
-cycle watchdog.
+cycle watchdog. It also checks the finger timing. The sample index of a
+started finger's next chip, less two samples per chip before it and less
+its bin, must be the same for all started fingers whenever a slip is
+scheduled, and it may change only where the finger's next chip is chip 0
+or 1 of a block. This check reads the fingers' own registers (enabled_r,
+offset_r and chip_r), so it must follow any change to them.
 
-=============  ===========================================================
-Case           Stimulus
-=============  ===========================================================
-single         one path, +100 ppm, 1 degree per block, frame across the
-               2^34 index wrap, at least one skip
-multipath      three paths (0, -6 and +11 samples) and 13 weak fingers on
-               empty bins including 0 and 1,023, -100 ppm, fingers after
-               the SFD, at least one repeat
-loop           one path, tl.drift = 0 and 20 degrees per block at carrier
-               ratio 3, so the drift (-36 ppm) is known only through the
-               pilot loop, at least one repeat, gain falling by 30 % over
-               128 blocks, a step of 40 degrees and -4 degrees per block at
-               block 64, checked on blocks 40 to 63 and 96 to 127
-abort          abort five symbols into block 12, then a three-path frame
-no_pair        one path, +40 ppm, i_fingers.valid with no finger in use
-frac_flip      tl.peak_frac moves from 1/64 to 62/64 with tl.sfd_idx one
-               sample low (finger on the earlier plateau bin), then from
-               62/64 to 1/64 with tl.sfd_idx one sample high
-stop           rxhdr.stop three symbols into block 9, then a clean frame
-stray          SFD and fingers with no open frame, then after tl.abort and
-               after rx_cmd.abort, none of which may start a frame, then
-               a clean three-path frame
-reset          reset for 20 clocks four symbols into block 11, then a
-               three-path frame
-back_to_back   the second frame's SFD and fingers arrive while the first
-               (with a path at +600 samples) still drains
-=============  ===========================================================
+==================  ===========================================================
+Case                Stimulus
+==================  ===========================================================
+single              one path, +100 ppm, 1 degree per block, frame across the
+                    2^34 index wrap, at least one skip
+multipath           three paths (0, -6 and +11 samples) and 13 weak fingers on
+                    empty bins including 0 and 1,023, -100 ppm, fingers after
+                    the SFD, at least one repeat
+loop                one path, tl.drift = 0 and 20 degrees per block at carrier
+                    ratio 3, so the drift (-36 ppm) is known only through the
+                    pilot loop, at least one repeat, gain falling by 30 % over
+                    128 blocks, a step of 40 degrees and -4 degrees per block at
+                    block 64, checked on blocks 40 to 63 and 96 to 127
+abort               abort five symbols into block 12, then a three-path frame
+no_pair             one path, +40 ppm, i_fingers.valid with no finger in use
+frac_flip           tl.peak_frac moves from 1/64 to 62/64 with tl.sfd_idx one
+                    sample low (finger on the earlier plateau bin), then from
+                    62/64 to 1/64 with tl.sfd_idx one sample high
+stop                rxhdr.stop three symbols into block 9, then a clean frame
+stray               SFD and fingers with no open frame, then after tl.abort and
+                    after rx_cmd.abort, none of which may start a frame, then
+                    a clean three-path frame
+reset               reset for 20 clocks four symbols into block 11, then a
+                    three-path frame
+back_to_back        the second frame's SFD and fingers arrive while the first
+                    (with a path at +600 samples) still drains
+slip_center         band-limited channel, one path, -40 ppm, 120 blocks, eight
+                    estimate pairs with a settling tracked position, three
+                    repeats, with limits tight enough that a step of the
+                    combined gain at a slip fails
+late_finger         band-limited channel, paths at 0 and +700 samples (gain
+                    0.1), -40 ppm, path 31/64 sample past its taps at the SFD
+                    pair, so that a repeat is due before the late finger starts
+late_finger_wait    as late_finger with the path 30/64 sample past its taps,
+                    so that the first repeat is scheduled while the late finger
+                    still waits for its first chip
+short_estimate      band-limited channel, one path, +40 ppm, the SFD at pair 5
+                    of an N_cir of 100 (two folded groups count) with the
+                    tracked position settling from 0.5 sample early, so that
+                    the estimate steps its bins, then a frame with the SFD at
+                    pair 2 (the open group counts)
+==================  ===========================================================
 
 The error limits are given in the following table, in DAC steps. They lie
 above the floor that dv/unit/rake/rake_floor.py computes for an ideal
@@ -306,13 +383,23 @@ One path                           0, 0          0.5          1.5
 Three paths, no drift              0.54, 2.0     1.0          3.0
 Three paths, 100 ppm               0.74, 6.5     1.0          8.0
 Path at +600 samples, 80 ppm       1.19, 3.6     1.6          5.0
+Band-limited, one path, 40 ppm     not computed  0.3          1.2
+Band-limited, short estimate       not computed  0.8          1.8
+Band-limited, path at +700         not computed  1.3          5.0
 =================================  ============  ===========  ===========
 
+rake_floor.py models held chips only, so it gives no floor for the
+band-limited channel. The limits of slip_center and short_estimate lie
+about half above the worst errors of the design in the table below, and
+those of the late_finger cases about a fifth above. The late_finger cases rest on the
+finger check, and their symbol limits only bound the interference between
+the two paths.
+
 The tests are listed in dv/tests/unit_rake.yaml and run with
-``make test-sim TESTS=unit_rake``. All 23 runs passed in the simulator.
-They are the ten cases with one to three seeds, and the multipath case
+``make test-sim TESTS=unit_rake``. All 32 runs passed in the simulator.
+They are the 14 cases with one to three seeds, and the multipath case
 from a random initial state of every flop and RAM bit of mub_rake (seeds 4
-and 5). The ten cases also passed in Verilator 5.052 with assertions on,
+and 5). The 14 cases also passed in Verilator 5.052 with assertions on,
 for seeds 1 and 2. The worst errors of the simulator runs are given in the
 following table, in DAC steps.
 
@@ -321,9 +408,21 @@ Channel                            rms       peak
 =================================  ========  ========
 One path                           0.22      0.47
 Three paths, no drift              0.61      1.67
-Three paths, 100 ppm               0.75      4.63
+Three paths, 100 ppm               0.67      3.14
 Path at +600 samples, 80 ppm       1.14      3.03
+Band-limited, one path, 40 ppm     0.20      0.77
+Band-limited, short estimate       0.53      1.15
+Band-limited, path at +700         1.08      4.27
 =================================  ========  ========
+
+The cases slip_center and late_finger fail on the earlier design, which
+applied every slip in one clock to the started fingers and started the
+accumulator from the tracked position at the estimate's first pair.
+There slip_center gave 0.37 to 0.40 rms and 2.3 to 2.7 peak (seeds 1 to
+3), with the errors in the four blocks around each slip, and late_finger found
+the fingers of the late path one sample off the others at the second
+repeat (seeds 1 to 3). Every case with a slip also fails the block-start
+check on that design.
 
 The tests are noiseless, so they check function and scaling, not the
 loop's noise bandwidth. The BER target is measured at the top level.
@@ -333,16 +432,28 @@ test-sim TESTS=integ). There every despread symbol is compared with the
 same symbol despread from the transmitter's DAC output, and a frame fails
 when its symbol SNR falls more than 3 dB below the 15 dB that 16 chips of
 two samples gain over the per-sample SNR, for per-sample SNRs up to 10 dB.
+All 33 runs of the list passed. In integ_offset_limit_qam64_negative
+(-40 ppm between the devices, 64-QAM, 25 dB per sample) the two frames of
+each seed gave 36.1 and 35.7 dB (seed 1) and 35.9 and 35.7 dB (seed 2) of
+symbol SNR with no bit error, where the earlier design gave 32.6 and 32.3
+dB and 31.7 and 31.4 dB, with CRC_ERR set on frame 0 of both seeds (one
+payload bit error on seed 2).
 
 The following faults were each applied by hand to a copy of the RTL in the
 build folder and caught by the case named. They are deliberate test faults,
-not part of the design, and they are not rerun by CI. All but the last
-two were applied before the finger lag of section 3.1 changed, and they
-have not been repeated since.
+not part of the design, and they are not rerun by CI. The first four were
+applied to the present design and testbench. The others, except the last
+two, were applied before the finger lag of section 3.1 changed, and none
+of them has been repeated since the slips moved to block starts.
 
-============================================  ==============
+============================================  ================
 Fault                                         Caught by
-============================================  ==============
+============================================  ================
+estimate centre held at zero                  slip_center
+slip dropped by a finger that still waits     late_finger_wait
+slip applied at the next chip, not at the     single,
+block start                                   slip_center
+upward bin step of the centre left out        short_estimate
 drift correction from the loop removed        loop
 drift correction with the wrong sign          loop
 proportional loop gain zero after block 16    loop
@@ -359,7 +470,7 @@ combining slot counts modulo 2                back_to_back
 collecting copy dropped while a frame runs    back_to_back
 single finger for an empty set removed        no_pair
 SFD reference left at the floor of the peak   frac_flip
-============================================  ==============
+============================================  ================
 
 10 Limitations
 ==============
@@ -370,13 +481,21 @@ SFD reference left at the floor of the peak   frac_flip
 - With all fingers late the frame emits no symbol until an abort or stop
   (assertion a_used_fingers). An estimate with no finger in use is
   replaced by the single finger of section 7.
-- A finger samples its own lag with no interpolation. Under drift the path
-  moves up to half a sample off the lag where its tap was measured before
-  each slip, so the CCDM blocks around a slip despread several dB worse
-  than the rest. At 40 ppm between the devices this can cost 64-QAM an
-  occasional bit error (integ_offset_limit_qam64_negative in
-  dv/tests/integ.yaml, a known issue).
-- A finger that has not started when the first slip comes stays one
-  sample off for the frame (section 6).
+- A finger samples its own lag with no interpolation, so under drift the
+  path moves up to half a sample off the taps' centre before each slip.
+  The slip comes when the combined gain on both sample grids is equal
+  only if the tap profile is symmetric about its centre. For taps taken at
+  one position about 0.2 sample off a sample (late_finger) the combined
+  gain works out to step by about 8 % at a slip, which the amplitude
+  smoothing follows over about four blocks, so the blocks after a slip
+  still despread somewhat worse than the rest.
+- The amplitude is smoothed over blocks, so it lags a combined gain that
+  changes as the path moves across the taps. With the sharper taps of a
+  short estimate this left 0.53 DAC steps rms at 40 ppm (short_estimate),
+  against 0.20 with eight pairs (slip_center).
+- The centre assumes that the tracked position at the SFD pair has
+  settled and that tl.drift is right. An error e in the drift moves the
+  slips by e times the span from the estimate's centre to the SFD, about
+  0.03 sample for 1 ppm over 16 pairs.
 - The loop gains were chosen for a stable second-order loop (poles at
   radius 0.71 and 0.87) and were not tuned against noise.

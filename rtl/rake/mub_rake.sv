@@ -52,31 +52,32 @@ module mub_rake
   // ---------------------------------------------------------------------------
   // Settings, SFD and fingers of the frame that acquisition is on. A frame
   // still draining in the fingers keeps its own copy in the run registers.
-  logic                       next_open_r;
-  logic         [RECIP_W-1:0] next_recip_r;
-  logic                       next_have_sfd_r;
-  logic         [ SIDX_W-1:0] next_sfd_idx_r;
-  logic         [        5:0] next_frac0_r;
-  logic         [ SIDX_W-1:0] next_base_r;
-  logic signed  [        5:0] next_phase_r;
-  logic signed  [        6:0] frac_moved;
-  logic signed  [ RATE_W-1:0] next_rate_r;
-  logic                       next_have_fingers_r;
-  mub_fingers_s               next_fingers_r;
-  logic                       next_ready;
-  logic                       run_abort;
+  logic                        next_open_r;
+  logic         [ RECIP_W-1:0] next_recip_r;
+  logic                        next_have_sfd_r;
+  logic         [  SIDX_W-1:0] next_sfd_idx_r;
+  logic         [         5:0] next_frac0_r;
+  logic         [         5:0] next_frac_sfd_r;
+  logic signed  [ MOVED_W-1:0] next_moved_r;
+  logic         [  SIDX_W-1:0] next_base_r;
+  logic signed  [         5:0] next_phase_r;
+  logic         [         2:0] next_settle_r;
+  logic signed  [         5:0] next_lead_r;
+  logic signed  [  RATE_W+1:0] next_rate3_r;
+  logic                        next_change;
+  logic                        center_busy;
+  logic signed  [CENTER_W-1:0] center;
+  logic signed  [  RATE_W-1:0] next_rate_r;
+  logic                        next_have_fingers_r;
+  mub_fingers_s                next_fingers_r;
+  logic                        next_ready;
+  logic                        run_abort;
 
-  // The estimate's bins sit on the integer grid of the tracked peak at its
-  // first pair. tl.sfd_idx is the floor of the tracked position, which
-  // flips by one when the position wanders across a sample boundary, so
-  // the reference is moved by the fractional motion since that pair,
-  // rounded, to stay on the estimate's grid. The remainder, in 1/64
-  // sample, starts the drift accumulator. It is the motion modulo one
-  // sample, so the low six bits of frac_moved hold it exactly.
-  assign frac_moved = 7'(signed'({1'b0, i_tl.peak_frac})) - 7'(signed'({1'b0, next_frac0_r}));
-
-  assign next_ready = next_open_r && next_have_sfd_r && next_have_fingers_r;
-  assign run_abort  = i_rx_cmd.abort;
+  assign next_change = i_tl.frame_start || (i_tl.pair && i_tl.est_start && next_open_r) ||
+                       (i_tl.sfd && next_open_r) || center_busy;
+  assign next_ready  = next_open_r && next_have_sfd_r && next_have_fingers_r &&
+                       (next_settle_r == 3'd7);
+  assign run_abort = i_rx_cmd.abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || run_abort || i_tl.abort) begin
@@ -85,12 +86,14 @@ module mub_rake
       next_have_sfd_r     <= 1'b0;
       next_sfd_idx_r      <= '0;
       next_frac0_r        <= '0;
-      next_base_r         <= SFD_TO_BASE;
-      next_phase_r        <= '0;
+      next_frac_sfd_r     <= '0;
+      next_settle_r       <= '0;
       next_rate_r         <= '0;
       next_have_fingers_r <= 1'b0;
       next_fingers_r      <= '0;
     end else begin
+      if (next_change) next_settle_r <= '0;
+      else if (next_settle_r != 3'd7) next_settle_r <= next_settle_r + 1'b1;
       if (i_tl.frame_start || (i_tl.pair && i_tl.est_start && next_open_r)) begin
         next_frac0_r <= i_tl.peak_frac;
       end
@@ -106,10 +109,7 @@ module mub_rake
         next_have_sfd_r <= 1'b1;
         next_sfd_idx_r  <= i_tl.sfd_idx;
         next_rate_r     <= RATE_W'(i_tl.drift >>> RATE_SHIFT);
-        next_phase_r    <= 6'(frac_moved);
-        if (frac_moved > 7'sd31) next_base_r <= SFD_TO_BASE - 1'b1;
-        else if (frac_moved < -7'sd32) next_base_r <= SFD_TO_BASE + 1'b1;
-        else next_base_r <= SFD_TO_BASE;
+        next_frac_sfd_r <= i_tl.peak_frac;
       end
       // An estimate with no pair at all sends no finger. The frame is then
       // despread on the tracked path alone, so that it still ends through
@@ -119,6 +119,45 @@ module mub_rake
         next_fingers_r      <= (i_fingers.used == '0) ? single_finger() : i_fingers;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SFD reference and drift remainder
+  // ---------------------------------------------------------------------------
+  // The taps belong to the path's mean position over the estimate, its
+  // centre, given against the tracked position at the estimate's first
+  // pair. tl.sfd_idx is the floor of the tracked position at the SFD. The
+  // motion from the centre to the SFD, and on to 768 samples into the
+  // header (the accumulator's lead, 3 rate / 2^16 in 1/64 sample), is
+  // rounded to whole samples, which move the reference, and the remainder
+  // in 1/64 sample starts the drift accumulator. A path that is already
+  // more than half a sample off then needs no slip in the first blocks.
+  // next_moved_r holds that motion plus half a sample, so its upper bits
+  // are the rounded shift and its low six bits, less 32, the remainder.
+  mub_rake_center u_center (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (run_abort || i_tl.abort),
+      .i_frame_start(i_tl.frame_start),
+      .i_n_cir      (i_cfg.n_cir),
+      .i_pair       (i_tl.pair),
+      .i_est_start  (i_tl.est_start),
+      .i_negative   (i_tl.sign_valid && i_tl.sign_neg),
+      .i_sfd        (i_tl.sfd),
+      .i_peak_frac  (i_tl.peak_frac),
+      .i_drift      (i_tl.drift),
+      .i_close      (i_fingers.valid && next_open_r),
+      .o_busy       (center_busy),
+      .o_center     (center)
+  );
+
+  always_ff @(posedge i_clk) begin
+    next_rate3_r <= (RATE_W + 2)'(next_rate_r) + ((RATE_W + 2)'(next_rate_r) <<< 1);
+    next_lead_r <= 6'((next_rate3_r + (RATE_W + 2)'(2 ** 15)) >>> 16);
+    next_moved_r <= MOVED_W'(next_frac_sfd_r) - MOVED_W'(next_frac0_r) - MOVED_W'(center) +
+                    MOVED_W'(next_lead_r) + MOVED_W'(32);
+    next_phase_r <= {!next_moved_r[5], next_moved_r[4:0]};
+    next_base_r <= SFD_TO_BASE - SIDX_W'(signed'(next_moved_r[MOVED_W-1:6]));
   end
 
   // ---------------------------------------------------------------------------
@@ -236,16 +275,17 @@ module mub_rake
   // ---------------------------------------------------------------------------
   // Fingers
   // ---------------------------------------------------------------------------
-  logic signed [         1:0]      slip;
-  logic        [ FINGERS-1:0]      req;
-  logic        [ FINGERS-1:0][1:0] slot;
-  desp_block_t [ FINGERS-1:0]      hold;
-  logic        [ FINGERS-1:0]      ack;
-  cplx16_t     [ FINGERS-1:0]      tap;
-  logic signed [OFFSET_W-1:0]      offset      [FINGERS];
-  logic signed [  OFFSET_W:0]      offset_wide [FINGERS];
-  logic signed [OFFSET_W-1:0]      ref_offset;
-  logic                            finger_load;
+  logic signed [          1:0]      slip;
+  logic        [SLIP_ID_W-1:0]      slip_block;
+  logic        [  FINGERS-1:0]      req;
+  logic        [  FINGERS-1:0][1:0] slot;
+  desp_block_t [  FINGERS-1:0]      hold;
+  logic        [  FINGERS-1:0]      ack;
+  cplx16_t     [  FINGERS-1:0]      tap;
+  logic signed [ OFFSET_W-1:0]      offset      [FINGERS];
+  logic signed [   OFFSET_W:0]      offset_wide [FINGERS];
+  logic signed [ OFFSET_W-1:0]      ref_offset;
+  logic                             finger_load;
 
   assign finger_load = (run_state_r == RUN_LOAD);
   assign ref_offset  = lead_short_r + OFFSET_W'(TRACKED_BIN);
@@ -260,18 +300,19 @@ module mub_rake
     assign tap[f] = run_fingers_r.f[f].tap;
 
     mub_rake_finger u_finger (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_run    (run_active),
-        .i_load   (finger_load),
-        .i_enable (finger_en[f]),
-        .i_offset (offset[f]),
-        .i_slip   (slip),
-        .i_samples(store_samples),
-        .i_ack    (ack[f]),
-        .o_req    (req[f]),
-        .o_slot   (slot[f]),
-        .o_hold   (hold[f])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_run       (run_active),
+        .i_load      (finger_load),
+        .i_enable    (finger_en[f]),
+        .i_offset    (offset[f]),
+        .i_slip      (slip),
+        .i_slip_block(slip_block),
+        .i_samples   (store_samples),
+        .i_ack       (ack[f]),
+        .o_req       (req[f]),
+        .o_slot      (slot[f]),
+        .o_hold      (hold[f])
     );
   end
 
@@ -313,6 +354,7 @@ module mub_rake
       .i_ref_phase (run_phase_r),
       .o_take      (take),
       .o_slip      (slip),
+      .o_slip_block(slip_block),
       .o_sym       (track_sym),
       .o_block_done(block_done)
   );
@@ -341,9 +383,9 @@ module mub_rake
   a_fingers_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     next_have_fingers_r |-> next_fingers_r.used != '0);
-  a_base_within_one :
+  a_base_within_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    next_base_r inside {SFD_TO_BASE - 1'b1, SFD_TO_BASE, SFD_TO_BASE + 1'b1});
+    next_ready |-> (next_base_r - SFD_TO_BASE + SIDX_W'(2)) <= SIDX_W'(4));
   a_used_fingers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (run_state_r == RUN_BUSY) |-> used_r != '0);

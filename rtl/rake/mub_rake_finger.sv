@@ -6,18 +6,19 @@ module mub_rake_finger
   import mub_pkg::*;
   import mub_rake_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_run,
-    input  logic                       i_load,
-    input  logic                       i_enable,
-    input  logic signed [OFFSET_W-1:0] i_offset,
-    input  logic signed [         1:0] i_slip,
-    input  cplx8_t      [   LANES-1:0] i_samples,
-    input  logic                       i_ack,
-    output logic                       o_req,
-    output logic        [         1:0] o_slot,
-    output desp_block_t                o_hold
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_run,
+    input  logic                        i_load,
+    input  logic                        i_enable,
+    input  logic signed [ OFFSET_W-1:0] i_offset,
+    input  logic signed [          1:0] i_slip,
+    input  logic        [SLIP_ID_W-1:0] i_slip_block,
+    input  cplx8_t      [    LANES-1:0] i_samples,
+    input  logic                        i_ack,
+    output logic                        o_req,
+    output logic        [          1:0] o_slot,
+    output desp_block_t                 o_hold
 );
 
   // ---------------------------------------------------------------------------
@@ -26,41 +27,78 @@ module mub_rake_finger
   // offset_r is the position of the next chip sample relative to lane 0 of
   // the current delayed word. It counts down by a clock's three samples until
   // the finger's first chip, and stays within 0 to 2 from then on.
-  logic                       enabled_r;
-  logic signed [OFFSET_W-1:0] offset_r;
-  logic        [ CHIP_IW-1:0] chip_r;
+  logic                        enabled_r;
+  logic signed [ OFFSET_W-1:0] offset_r;
+  logic        [  CHIP_IW-1:0] chip_r;
+  logic        [SLIP_ID_W-1:0] block_r;
 
-  logic                       waiting;
-  logic                       active;
-  logic signed [         3:0] second_pos;
-  logic                       second;
-  logic        [ CHIP_IW-1:0] chip_b;
+  logic                        waiting;
+  logic                        active;
+  logic signed [          3:0] second_pos;
+  logic signed [          3:0] third_pos;
+  logic                        second;
+  logic        [  CHIP_IW-1:0] chip_b;
+  logic        [    CHIP_IW:0] chip_next;
+
+  // ---------------------------------------------------------------------------
+  // Pending slip
+  // ---------------------------------------------------------------------------
+  // A slip is kept until this finger reaches the start of the block it is
+  // meant for, also while the finger still waits for its first chip. It then
+  // lengthens or shortens the gap before chip 0 of that block.
+  logic signed [          1:0] pending_r;
+  logic        [SLIP_ID_W-1:0] pending_block_r;
+  logic                        due;
+  logic signed [          1:0] slip_a;
+  logic signed [          1:0] slip_b;
+  logic                        applied;
+
+  assign due        = (pending_r != '0) && (pending_block_r == block_r + 1'b1);
+  assign slip_a     = (due && chip_r == '1) ? pending_r : 2'sd0;
+  assign slip_b     = (due && chip_b == '1) ? pending_r : 2'sd0;
+  assign applied    = active && due && ((chip_r == '1) || (second && chip_b == '1));
 
   assign waiting    = enabled_r && (offset_r > OFFSET_W'(signed'(2)));
   assign active     = enabled_r && !waiting;
-  assign second_pos = 4'(offset_r[1:0]) + 4'sd2 + 4'(i_slip);
+  assign second_pos = 4'(offset_r[1:0]) + 4'sd2 + 4'(slip_a);
   assign second     = active && (second_pos <= 4'sd2);
+  assign third_pos  = second_pos - 4'sd1 + 4'(slip_b);
   assign chip_b     = chip_r + 1'b1;
+  assign chip_next  = (CHIP_IW + 1)'(chip_r) + (second ? (CHIP_IW + 1)'(2) : (CHIP_IW + 1)'(1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       enabled_r <= 1'b0;
       offset_r  <= '0;
       chip_r    <= '0;
+      block_r   <= '0;
     end else if (i_load) begin
       enabled_r <= i_enable;
       offset_r  <= i_offset;
       chip_r    <= '0;
+      block_r   <= '0;
     end else if (waiting) begin
       offset_r <= offset_r - OFFSET_W'(3);
     end else if (active) begin
       if (second) begin
-        offset_r <= OFFSET_W'(second_pos - 4'sd1);
-        chip_r   <= chip_r + CHIP_IW'(2);
+        offset_r <= OFFSET_W'(third_pos);
       end else begin
         offset_r <= OFFSET_W'(second_pos - 4'sd3);
-        chip_r   <= chip_b;
       end
+      chip_r <= chip_next[CHIP_IW-1:0];
+      if (chip_next[CHIP_IW]) block_r <= block_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_load) begin
+      pending_r       <= '0;
+      pending_block_r <= '0;
+    end else if (i_slip != '0 && enabled_r) begin
+      pending_r       <= i_slip;
+      pending_block_r <= i_slip_block;
+    end else if (applied) begin
+      pending_r <= '0;
     end
   end
 
@@ -179,6 +217,9 @@ module mub_rake_finger
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  a_one_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    (i_slip != '0) |-> (pending_r == '0));
   a_offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active |-> (offset_r >= 0 && offset_r <= 2));

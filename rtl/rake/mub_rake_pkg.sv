@@ -104,6 +104,14 @@ package mub_rake_pkg;
   localparam int RATE_W = 26;
   localparam int RATE_SHIFT = 6;
   localparam int DACC_W = 30;
+  localparam int ACC_W = DACC_W + 2;
+  localparam int BLOCK_SAMPLES = 512;
+  localparam int BLOCK_LEFT_W = 11;
+  localparam int SLIP_ID_W = 2;
+
+  // Mean position of the path over the estimate, 1/64 sample
+  localparam int CENTER_W = 8;
+  localparam int MOVED_W = CENTER_W + 1;
   localparam int RECIP_W = 15;
   localparam int RECIP_SHIFT = 18;
 

@@ -6,20 +6,21 @@ module mub_rake_track
   import mub_pkg::*;
   import mub_rake_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_run,
-    input  logic                       i_ready,
-    input  comb_block_t                i_block,
-    input  logic        [ RECIP_W-1:0] i_recip,
-    input  logic signed [  RATE_W-1:0] i_base_rate,
-    input  logic                       i_ref_load,
-    input  logic signed [OFFSET_W-1:0] i_ref_offset,
-    input  logic signed [         5:0] i_ref_phase,
-    output logic                       o_take,
-    output logic signed [         1:0] o_slip,
-    output mub_sym_s                   o_sym,
-    output logic                       o_block_done
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_run,
+    input  logic                        i_ready,
+    input  comb_block_t                 i_block,
+    input  logic        [  RECIP_W-1:0] i_recip,
+    input  logic signed [   RATE_W-1:0] i_base_rate,
+    input  logic                        i_ref_load,
+    input  logic signed [ OFFSET_W-1:0] i_ref_offset,
+    input  logic signed [          5:0] i_ref_phase,
+    output logic                        o_take,
+    output logic signed [          1:0] o_slip,
+    output logic        [SLIP_ID_W-1:0] o_slip_block,
+    output mub_sym_s                    o_sym,
+    output logic                        o_block_done
 );
 
   // ---------------------------------------------------------------------------
@@ -218,45 +219,95 @@ module mub_rake_track
   // ---------------------------------------------------------------------------
   // Sampling drift
   // ---------------------------------------------------------------------------
-  // The drift accumulator starts when the tracked path's first header chip
-  // passes. It holds plus or minus half a sample and wraps, and a wrap is a
-  // skip (upward) or a repeat (downward). The loop frequency in cycles per
-  // block over the carrier ratio is the residual drift, with the opposite
-  // sign.
-  logic signed [OFFSET_W-1:0] ref_wait_r;
-  logic                       ref_armed_r;
-  logic                       ref_started_r;
-  logic signed [  RATE_W-1:0] rate_r;
-  logic signed [  RATE_W+1:0] step_r;
-  logic signed [  DACC_W-1:0] drift_r;
-  logic signed [    DACC_W:0] drift_sum;
+  // The accumulator holds the path's offset from the fingers' grid, in
+  // 2^-30 sample, as it will be 768 samples after the tracked path's
+  // current sample. A crossing of half a sample schedules a slip for the
+  // tracked path's block after next, which every finger applies at the start
+  // of its own copy of that block. A slip therefore never splits a block,
+  // and it lands within a quarter block of the crossing. A skip (upward)
+  // follows paths that move later. The loop frequency in cycles per block
+  // over the carrier ratio is the residual drift, with the opposite sign.
+  localparam logic signed [ACC_W-1:0] ACC_HALF = ACC_W'(2 ** (DACC_W - 1));
+  localparam logic signed [ACC_W-1:0] ACC_ONE = ACC_W'(2 ** DACC_W);
+  localparam logic signed [BLOCK_LEFT_W-1:0] BLOCK_RELOAD = BLOCK_LEFT_W'(BLOCK_SAMPLES - LANES);
 
-  assign drift_sum = (DACC_W + 1)'(drift_r) + (DACC_W + 1)'(step_r);
+  logic signed [    OFFSET_W-1:0] ref_wait_r;
+  logic                           ref_armed_r;
+  logic                           ref_started_r;
+  logic signed [      RATE_W-1:0] rate_r;
+  logic signed [      RATE_W+1:0] step_r;
+  logic signed [       ACC_W-1:0] drift_r;
+  logic signed [       ACC_W-1:0] drift_sum;
+  logic signed [BLOCK_LEFT_W-1:0] ref_left_r;
+  logic        [   SLIP_ID_W-1:0] ref_block_r;
+  logic signed [             1:0] pending_r;
+  logic        [   SLIP_ID_W-1:0] pending_block_r;
+  logic                           boundary;
+  logic        [   SLIP_ID_W-1:0] ref_block_now;
+  logic                           apply;
+
+  assign drift_sum     = drift_r + ACC_W'(step_r);
+  assign boundary      = ref_started_r && (ref_left_r < BLOCK_LEFT_W'(LANES));
+  assign ref_block_now = boundary ? ref_block_r + 1'b1 : ref_block_r;
+  assign apply         = boundary && (pending_r != '0) && (pending_block_r == ref_block_r + 2'd2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      ref_wait_r    <= '0;
-      ref_armed_r   <= 1'b0;
-      ref_started_r <= 1'b0;
-      rate_r        <= '0;
-      step_r        <= '0;
-      drift_r       <= '0;
-      o_slip        <= '0;
+      ref_wait_r      <= '0;
+      ref_armed_r     <= 1'b0;
+      ref_started_r   <= 1'b0;
+      rate_r          <= '0;
+      step_r          <= '0;
+      drift_r         <= '0;
+      ref_left_r      <= '0;
+      ref_block_r     <= '0;
+      pending_r       <= '0;
+      pending_block_r <= '0;
+      o_slip          <= '0;
+      o_slip_block    <= '0;
     end else begin
       rate_r <= i_base_rate - RATE_W'(corr_prod_r >>> RECIP_SHIFT);
       step_r <= (RATE_W + 2)'(rate_r) + ((RATE_W + 2)'(rate_r) <<< 1);
       o_slip <= '0;
+
+      // Start at the tracked path's first header chip, which opens block 0
       if (i_ref_load) begin
         ref_wait_r  <= i_ref_offset;
         ref_armed_r <= 1'b1;
-        drift_r     <= DACC_W'(i_ref_phase) <<< (DACC_W - 6);
+        drift_r     <= ACC_W'(signed'({i_ref_phase, {(DACC_W - 6) {1'b0}}}));
       end else if (ref_armed_r && !ref_started_r) begin
-        ref_wait_r <= ref_wait_r - OFFSET_W'(3);
-        if (ref_wait_r < OFFSET_W'(3)) ref_started_r <= 1'b1;
-      end else if (ref_started_r) begin
-        drift_r <= DACC_W'(drift_sum);
-        if (drift_sum[DACC_W:DACC_W-1] == 2'b01) o_slip <= 2'sd1;
-        if (drift_sum[DACC_W:DACC_W-1] == 2'b10) o_slip <= -2'sd1;
+        ref_wait_r <= ref_wait_r - OFFSET_W'(LANES);
+        if (ref_wait_r < OFFSET_W'(LANES)) begin
+          ref_started_r <= 1'b1;
+          ref_left_r <= BLOCK_LEFT_W'(ref_wait_r) + BLOCK_RELOAD;
+        end
+      end
+
+      // Blocks of the tracked path. The start of a slipped block moves with
+      // the slip, so the reload before it takes the slip in.
+      if (ref_started_r) begin
+        if (boundary) begin
+          ref_block_r <= ref_block_now;
+          ref_left_r  <= ref_left_r + BLOCK_RELOAD + (apply ? BLOCK_LEFT_W'(pending_r) : '0);
+        end else begin
+          ref_left_r <= ref_left_r - BLOCK_LEFT_W'(LANES);
+        end
+
+        drift_r <= drift_sum;
+        if (apply) begin
+          drift_r   <= (pending_r > 0) ? drift_sum - ACC_ONE : drift_sum + ACC_ONE;
+          pending_r <= '0;
+        end else if (pending_r == '0 && drift_sum >= ACC_HALF) begin
+          pending_r       <= 2'sd1;
+          pending_block_r <= ref_block_now + 2'd2;
+          o_slip          <= 2'sd1;
+          o_slip_block    <= ref_block_now + 2'd2;
+        end else if (pending_r == '0 && drift_sum < -ACC_HALF) begin
+          pending_r       <= -2'sd1;
+          pending_block_r <= ref_block_now + 2'd2;
+          o_slip          <= -2'sd1;
+          o_slip_block    <= ref_block_now + 2'd2;
+        end
       end
     end
   end
@@ -375,6 +426,11 @@ module mub_rake_track
   a_slip_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
     (o_slip != '0) |=> (o_slip == '0));
+  // The tracked path takes a scheduled slip in at its next block start,
+  // which may be in the clock that o_slip is sent
+  a_slip_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    (o_slip != '0) |-> ##[0:172] apply);
   a_cordic_result_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
     cordic_done |-> (state_r == ST_VECTOR || state_r == ST_ROTATE));

@@ -38,6 +38,24 @@ package rake_frame_pkg;
     int     frac_sfd;
     int     sfd_shift;
     int     plateau_bin;
+    // Fractional delay of every path and a channel that interpolates
+    // linearly between DAC samples, as a band-limited front end would
+    real    delay_frac;
+    bit     smooth;
+    // Preamble pairs sent on tl: an estimate of est_pairs pairs (N_cir, none
+    // when 0), then up to the SFD pair, sfd_pair pairs after the first. An
+    // SFD pair within the estimate stops it. The tracked position of pair n
+    // is late by est_bias (1 - n / bias_pairs) samples while the acquisition
+    // loop settles.
+    int     est_pairs;
+    int     sfd_pair;
+    real    est_bias;
+    int     bias_pairs;
+    // Without pairs, a smooth channel's path moves by tap_shift/64 sample
+    // from where its taps were measured to the SFD pair
+    int     tap_shift;
+    int     pair_frac          [          ];
+    longint pair_time          [          ];
     int     pre_samples;
     real    rms_limit;
     real    max_limit;
@@ -89,6 +107,13 @@ package rake_frame_pkg;
       this.frac_sfd           = 0;
       this.sfd_shift          = 0;
       this.plateau_bin        = 257;
+      this.delay_frac         = 0.0;
+      this.smooth             = 0;
+      this.est_pairs          = 0;
+      this.sfd_pair           = 0;
+      this.est_bias           = 0.0;
+      this.bias_pairs         = 1;
+      this.tap_shift          = 0;
       this.pre_samples        = PRE_SAMPLES;
       this.rms_limit          = 0.5;
       this.max_limit          = 1.5;
@@ -134,6 +159,131 @@ package rake_frame_pkg;
       drift_true = drift_tl - freq / (ratio2 / 2.0);
       set_fingers();
       if (no_pair) used = '{default: 0};
+      if (est_pairs > 0) set_pairs();
+      else if (smooth) set_shifted_taps();
+    endfunction
+
+    // Taps of every path taken at one position, tap_shift/64 sample before
+    // the tracked position at the SFD pair, with no pair pulses
+    function void set_shifted_taps();
+      longint q;
+      real    x;
+      real    peak;
+      int     n_used;
+      q          = longint'($floor(64.0 * pair_pos(0) + 0.5));
+      sfd_shift  = int'((q >>> 6) + 1026 - sfd_idx);
+      frac_sfd   = int'(q & 63);
+      frac_start = int'((q - tap_shift) & 63);
+      x          = real'(q - tap_shift) / 64.0 - real'(q >>> 6);
+      for (int f = 0; f < FINGER_SLOTS; f++) used[f] = 0;
+      n_used = 0;
+      peak   = 0.0;
+      for (int p = 0; p < paths; p++) begin
+        real mag;
+        mag = $sqrt(gain_re[p] ** 2 + gain_im[p] ** 2);
+        if (mag > peak) peak = mag;
+      end
+      for (int p = 0; p < paths; p++) begin
+        for (int b = -2; b <= 3; b++) begin
+          real g;
+          g = chip_gain(real'(b) - x);
+          if (g > 0.02 && n_used < FINGER_SLOTS) begin
+            bin[n_used]    = 256 + delay[p] + b;
+            tap_re[n_used] = $rtoi(g * gain_re[p] / peak * 16384.0);
+            tap_im[n_used] = $rtoi(g * gain_im[p] / peak * 16384.0);
+            used[n_used]   = 1;
+            n_used++;
+          end
+        end
+      end
+    endfunction
+
+    // Chip gain in a received sample p samples after the chip's start, for
+    // a channel that interpolates between the two held DAC samples
+    function real chip_gain(real p);
+      if (!smooth) return (p >= 0.0 && p < 2.0) ? 1.0 : 0.0;
+      if (p <= -1.0 || p >= 2.0) return 0.0;
+      if (p < 0.0) return 1.0 + p;
+      if (p > 1.0) return 2.0 - p;
+      return 1.0;
+    endfunction
+
+    // True peak position of pair n (the chip start of path 0) and its
+    // tracked value in 1/64 sample
+    function real pair_pos(int n);
+      return real'(sfd_idx) + delay_frac -
+             (1026.0 + 2048.0 * real'(sfd_pair - n)) * (1.0 + drift_true);
+    endfunction
+
+    function longint tracked(int n);
+      real bias;
+      bias = (n < bias_pairs) ? est_bias * (1.0 - real'(n) / real'(bias_pairs)) : 0.0;
+      return longint'($floor(64.0 * (pair_pos(n) + bias) + 0.5));
+    endfunction
+
+    // Pair pulses with their tracked fractions, the SFD reference, and the
+    // taps that the channel estimate would measure: the mean over its pairs
+    // of the chip gain at each bin, pair n placed with the estimate's bin
+    // offset S_n (a step at the first pair of a group when the tracked
+    // peak is more than half a sample off the previous pair's placement)
+    function void set_pairs();
+      longint anchor;
+      longint q;
+      longint e;
+      int     frac0;
+      int     offset;
+      real    taps   [512];
+      real    peak;
+      int     n_used;
+      int     n_cir;
+      int     pairs;
+      n_cir = (est_pairs > 64) ? 64 : est_pairs - est_pairs % 2;
+      pairs = n_cir;
+      if (sfd_pair <= n_cir) pairs = (sfd_pair >= 3) ? 2 * ((sfd_pair - 1) / 2) : sfd_pair;
+      pair_frac = new[sfd_pair + 1];
+      pair_time = new[sfd_pair + 1];
+      foreach (taps[b]) taps[b] = 0.0;
+      q      = tracked(0);
+      anchor = q >>> 6;
+      frac0  = int'(q & 63);
+      offset = 0;
+      for (int n = 0; n <= sfd_pair; n++) begin
+        q            = tracked(n);
+        pair_frac[n] = int'(q & 63);
+        pair_time[n] = longint'(pair_pos(n)) + 1726;
+        if (n >= 2 && n % 2 == 0 && n < pairs) begin
+          e = 64 * ((q >>> 6) - (anchor + 2048 * (n - 1) + offset) - 2048) + (q & 63) - frac0;
+          if (e > 32) offset++;
+          else if (e < -32) offset--;
+        end
+        if (n < pairs) begin
+          for (int b = 0; b < 512; b++) begin
+            real p;
+            p = real'(anchor + 2048 * n + offset - 256 + b) - pair_pos(n);
+            taps[b] += chip_gain(p) / real'(pairs);
+          end
+        end
+      end
+      q             = tracked(sfd_pair);
+      sfd_shift     = int'((q >>> 6) + 1026 - sfd_idx);
+      frac_sfd      = int'(q & 63);
+      frac_start    = frac0;
+      t_sfd         = pair_time[sfd_pair];
+      t_fingers     = pair_time[(sfd_pair<n_cir)?sfd_pair : n_cir] + 900;
+      t_frame_start = pair_time[0] - 3000;
+      peak          = 0.0;
+      foreach (taps[b]) if (taps[b] > peak) peak = taps[b];
+      for (int f = 0; f < FINGER_SLOTS; f++) used[f] = 0;
+      n_used = 0;
+      foreach (taps[b]) begin
+        if (taps[b] > 0.02 * peak && n_used < FINGER_SLOTS) begin
+          bin[n_used]    = b;
+          tap_re[n_used] = $rtoi(taps[b] / peak * 16384.0 * gain_re[0]);
+          tap_im[n_used] = $rtoi(taps[b] / peak * 16384.0 * gain_im[0]);
+          used[n_used]   = 1;
+          n_used++;
+        end
+      end
     endfunction
 
     // True taps at bins 257 + delay, the second of the two equal bins that a
@@ -219,9 +369,18 @@ package rake_frame_pkg;
         longint k;
         real    x_re;
         real    x_im;
-        pos = real'(n - sfd_idx - delay[p]) / (1.0 + drift_true);
+        pos = (real'(n - sfd_idx - delay[p]) - delay_frac) / (1.0 + drift_true);
         k   = longint'($floor(pos));
         tx_sample(k, x_re, x_im);
+        if (smooth) begin
+          real next_re;
+          real next_im;
+          real w;
+          w = pos - real'(k);
+          tx_sample(k + 1, next_re, next_im);
+          x_re = (1.0 - w) * x_re + w * next_re;
+          x_im = (1.0 - w) * x_im + w * next_im;
+        end
         acc_re += gain_re[p] * x_re - gain_im[p] * x_im;
         acc_im += gain_re[p] * x_im + gain_im[p] * x_re;
       end

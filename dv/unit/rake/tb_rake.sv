@@ -104,6 +104,21 @@ module tb_rake;
     fr.max_limit = 3.0;
   endfunction
 
+  // Band-limited channel at -40 ppm with a weak path 700 samples late. The
+  // paths are not orthogonal after despreading, so the limits are those of
+  // the late-path channel rather than of one path.
+  function automatic void set_late_path(rake_frame fr);
+    fr.smooth     = 1;
+    fr.delay_frac = 0.3;
+    fr.paths      = 2;
+    fr.delay      = '{0, 700, 0};
+    fr.gain_re    = '{1.0, 0.1 * $cos(1.0), 0.0};
+    fr.gain_im    = '{0.0, 0.1 * $sin(1.0), 0.0};
+    fr.drift_tl   = -40.0e-6;
+    fr.rms_limit  = 1.3;
+    fr.max_limit  = 5.0;
+  endfunction
+
   task automatic setup_case();
     rake_frame fr;
     longint    at;
@@ -138,14 +153,79 @@ module tb_rake;
         fr             = new("flip_down", 24, 64'd40000);
         fr.plateau_bin = 256;
         fr.frac_start  = 1;
-        fr.frac_sfd   = 62;
-        fr.sfd_shift  = -1;
+        fr.frac_sfd    = 62;
+        fr.sfd_shift   = -1;
         frames.push_back(fr);
         fr            = new("flip_up", 24, 64'd40000 + 24 * 512 + 12000);
         fr.frac_start = 62;
         fr.frac_sfd   = 1;
         fr.sfd_shift  = 1;
         frames.push_back(fr);
+      end
+      // Band-limited channel, -40 ppm, eight estimate pairs while the
+      // tracked position still settles (0.2 sample late at the first pair).
+      // The slips must come when the path is half a sample off the taps'
+      // centre, or the combined gain steps at each slip.
+      "slip_center": begin
+        fr            = new("slip_center", 120, 64'd100000);
+        fr.smooth     = 1;
+        fr.delay_frac = 0.3;
+        fr.drift_tl   = -40.0e-6;
+        fr.est_pairs  = 8;
+        fr.sfd_pair   = 14;
+        fr.est_bias   = 0.2;
+        fr.bias_pairs = 8;
+        fr.rms_limit  = 0.3;
+        fr.max_limit  = 1.2;
+        frames.push_back(fr);
+        min_repeats = 2;
+      end
+      // Estimates cut short by the SFD at +40 ppm: at pair 5 of an N_cir of
+      // 100 (64 after clamping), so that two folded groups count, with the
+      // tracked position settling from 0.5 sample early over two pairs so
+      // that the estimate steps its bins, and at pair 2, so that the open
+      // group counts
+      "short_estimate": begin
+        fr            = new("short_est", 48, 64'd60000);
+        fr.smooth     = 1;
+        fr.delay_frac = 0.7;
+        fr.drift_tl   = 40.0e-6;
+        fr.est_pairs  = 100;
+        fr.sfd_pair   = 5;
+        fr.est_bias   = -0.5;
+        fr.bias_pairs = 2;
+        fr.rms_limit  = 0.8;
+        fr.max_limit  = 1.8;
+        frames.push_back(fr);
+        fr            = new("shortest_est", 48, 64'd60000 + 48 * 512 + 20000);
+        fr.smooth     = 1;
+        fr.delay_frac = 0.2;
+        fr.drift_tl   = 40.0e-6;
+        fr.est_pairs  = 8;
+        fr.sfd_pair   = 2;
+        fr.rms_limit  = 0.8;
+        fr.max_limit  = 1.8;
+        frames.push_back(fr);
+        min_skips = 1;
+      end
+      // A path 700 samples after the tracked one, and the tracked path
+      // already 31/64 sample off its taps at the header, so that a slip is
+      // due before that path's finger starts
+      "late_finger": begin
+        fr = new("late_finger", 64, 64'd40000);
+        set_late_path(fr);
+        fr.tap_shift = -31;
+        frames.push_back(fr);
+        min_repeats = 1;
+      end
+      // As late_finger, with the tracked path just inside half a sample, so
+      // that the first slip is scheduled while the late finger waits
+      "late_finger_wait": begin
+        fr = new("late_finger_wait", 64, 64'd40000);
+        set_late_path(fr);
+        fr.tap_shift = -30;
+        frames.push_back(fr);
+        min_repeats = 2;
       end
       // Three paths and 13 weak fingers on empty bins, -100 ppm
       "multipath": begin
@@ -217,20 +297,20 @@ module tb_rake;
         fr.silent        = 1;
         frames.push_back(fr);
 
-        at               = at + 8 * 512 + 12000;
-        fr               = new("tl_abort", 8, at);
-        fr.t_tl_abort    = fr.t_frame_start + 3000;
-        fr.silent        = 1;
+        at            = at + 8 * 512 + 12000;
+        fr            = new("tl_abort", 8, at);
+        fr.t_tl_abort = fr.t_frame_start + 3000;
+        fr.silent     = 1;
         frames.push_back(fr);
 
-        at               = at + 8 * 512 + 12000;
-        fr               = new("cmd_abort", 8, at);
-        fr.t_cmd_abort   = fr.t_frame_start + 3000;
-        fr.silent        = 1;
+        at             = at + 8 * 512 + 12000;
+        fr             = new("cmd_abort", 8, at);
+        fr.t_cmd_abort = fr.t_frame_start + 3000;
+        fr.silent      = 1;
         frames.push_back(fr);
 
-        at               = at + 8 * 512 + 12000;
-        fr               = new("after_stray", 20, at);
+        at = at + 8 * 512 + 12000;
+        fr = new("after_stray", 20, at);
         add_three_paths(fr);
         frames.push_back(fr);
       end
@@ -311,22 +391,35 @@ module tb_rake;
     end
 
     tl.frame_start <= 1'b0;
+    tl.pair        <= 1'b0;
+    tl.est_start   <= 1'b0;
     tl.sfd         <= 1'b0;
     tl.abort       <= 1'b0;
     fingers.valid  <= 1'b0;
     foreach (frames[f]) begin
       if (hit(frames[f].t_frame_start, idx)) begin
-        tl.frame_start <= 1'b1;
-        tl.peak_frac   <= 6'(frames[f].frac_start);
+        tl.frame_start     <= 1'b1;
+        tl.peak_frac       <= 6'(frames[f].frac_start);
         cfg.carrier_ratio2 <= 5'(frames[f].ratio2);
+        cfg.n_cir          <= 7'(frames[f].est_pairs);
+      end
+      for (int n = 0; n < frames[f].pair_time.size(); n++) begin
+        if (hit(frames[f].pair_time[n], idx)) begin
+          tl.pair       <= 1'b1;
+          tl.pair_num   <= 8'(n);
+          tl.est_start  <= (n == 0);
+          tl.peak_frac  <= 6'(frames[f].pair_frac[n]);
+          tl.sign_valid <= 1'b1;
+          tl.sign_neg   <= (n > frames[f].sfd_pair - 3) && (n > frames[f].est_pairs);
+        end
       end
       if (hit(frames[f].t_sfd, idx)) begin
         // the DUT still drains the previous frame when this one's SFD comes
         if (f > 0 && u_dut.run_active) overlapped = 1;
-        tl.sfd     <= 1'b1;
-        tl.sfd_idx <= wrap_idx(frames[f].sfd_idx + frames[f].sfd_shift);
+        tl.sfd       <= 1'b1;
+        tl.sfd_idx   <= wrap_idx(frames[f].sfd_idx + frames[f].sfd_shift);
         tl.peak_frac <= 6'(frames[f].frac_sfd);
-        tl.drift   <= DRIFT_W'($rtoi(frames[f].drift_tl * 68719476736.0));
+        tl.drift     <= DRIFT_W'($rtoi(frames[f].drift_tl * 68719476736.0));
       end
       if (hit(frames[f].t_tl_abort, idx)) tl.abort <= 1'b1;
       if (hit(frames[f].t_cmd_abort, idx)) send_abort = 1'b1;
@@ -474,6 +567,69 @@ module tb_rake;
   end
 
   // ---------------------------------------------------------------------------
+  // Finger lags
+  // ---------------------------------------------------------------------------
+  // Every started finger must have taken every slip. Its next chip's sample
+  // index, less two samples per chip before it and less its bin, is then the
+  // same for all fingers. It is compared whenever a slip is scheduled, by
+  // which time the previous one has reached every finger. A finger's value
+  // may change only where its next chip is chip 0 or 1 of a block, because
+  // a slip belongs in the gap before chip 0.
+  logic   [       7:0] finger_chip   [FINGER_SLOTS];
+  logic   [      13:0] finger_offset [FINGER_SLOTS];
+  logic                finger_enabled[FINGER_SLOTS];
+  longint              finger_wraps  [FINGER_SLOTS];
+  logic   [       7:0] finger_last   [FINGER_SLOTS];
+  logic   [SIDX_W-1:0] finger_lag    [FINGER_SLOTS];
+  bit                  finger_was    [FINGER_SLOTS];
+  int                  lag_checks;
+
+  for (genvar f = 0; f < FINGER_SLOTS; f++) begin : g_lag
+    assign finger_chip[f]    = u_dut.g_finger[f].u_finger.chip_r;
+    assign finger_offset[f]  = u_dut.g_finger[f].u_finger.offset_r;
+    assign finger_enabled[f] = u_dut.g_finger[f].u_finger.enabled_r;
+  end
+
+  always @(posedge clk) begin
+    logic [SIDX_W-1:0] lag    [FINGER_SLOTS];
+    bit                started[FINGER_SLOTS];
+    int                first;
+    for (int f = 0; f < FINGER_SLOTS; f++) begin
+      if (!finger_enabled[f]) begin
+        finger_wraps[f] = 0;
+        finger_last[f]  = '0;
+      end else if (finger_chip[f] < finger_last[f]) begin
+        finger_wraps[f]++;
+      end
+      finger_last[f] = finger_chip[f];
+      started[f] = finger_enabled[f] && (signed'(finger_offset[f]) <= 2);
+      lag[f] = u_dut.store_idx + SIDX_W'(signed'(finger_offset[f])) -
+               SIDX_W'(2 * (256 * finger_wraps[f] + longint'(finger_chip[f]))) -
+               SIDX_W'(u_dut.run_fingers_r.f[f].bin);
+      if (rst_n && started[f] && finger_was[f] && lag[f] != finger_lag[f] && finger_chip[f] > 1)
+        fail($sformatf("finger %0d slipped before chip %0d of a block", f, finger_chip[f]));
+      finger_was[f] = started[f];
+      finger_lag[f] = lag[f];
+    end
+    if (rst_n && u_dut.slip != 0) begin
+      first = -1;
+      for (int f = 0; f < FINGER_SLOTS; f++) begin
+        if (!started[f]) continue;
+        if (first < 0) first = f;
+        else if (lag[f] != lag[first])
+          fail($sformatf(
+               "finger %0d (bin %0d) is %0d samples off finger %0d at a slip",
+               f,
+               u_dut.run_fingers_r.f[f].bin,
+               longint'(signed'(lag[f] - lag[first])),
+               first
+               ));
+      end
+      if (first >= 0) lag_checks++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
   task automatic finish_test();
@@ -499,7 +655,8 @@ module tb_rake;
       if (rms > fr.rms_limit) fail($sformatf("%s: rms error over %.2f", fr.name, fr.rms_limit));
       if (err_max[f] > fr.max_limit) fail($sformatf("%s: error over %.2f", fr.name, fr.max_limit));
     end
-    $display("slips: %0d skips, %0d repeats", skips, repeats);
+    $display("slips: %0d skips, %0d repeats, %0d finger lag checks", skips, repeats, lag_checks);
+    if (skips + repeats > 1 && lag_checks == 0) fail("finger lags never compared");
     if (skips < min_skips) fail("no skip was forced");
     if (repeats < min_repeats) fail("no repeat was forced");
     if (need_overlap && !overlapped) fail("second frame did not arrive while the first drained");
@@ -531,6 +688,7 @@ module tb_rake;
     quiet      = 0;
     skips      = 0;
     repeats    = 0;
+    lag_checks = 0;
     send_hdr   = 0;
     send_abort = 0;
     send_stop  = 0;
@@ -547,16 +705,16 @@ module tb_rake;
 
     base_idx = ((frames[0].t_frame_start >= 0) ? frames[0].t_frame_start :
                 frames[0].sfd_idx - 8000) - 3000;
-    last     = frames[frames.size()-1];
+    last = frames[frames.size()-1];
     done_idx = last.last_idx() + 4000;
     watchdog = (done_idx - base_idx) / 3 + 2000;
 
-    cfg      = '0;
-    rx_cmd   = '0;
-    smp      = '0;
-    tl       = '0;
-    fingers  = '0;
-    rxhdr    = '0;
+    cfg = '0;
+    rx_cmd = '0;
+    smp = '0;
+    tl = '0;
+    fingers = '0;
+    rxhdr = '0;
 
     wait (frame_now >= frames.size() || cycle > watchdog);
     while (base_idx + 3 * cycle < done_idx && cycle <= watchdog) @(posedge clk);
