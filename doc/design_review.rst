@@ -8,7 +8,8 @@ Mirabilite-UWB design review findings
 The microarchitecture was reviewed against the requirements before design
 work began, by working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
-budgets. A second review of the plan added six cases. Each finding below
+budgets. A second review of the plan added six cases, and the channel
+estimate readout added later was reviewed the same way. Each finding below
 gives the failing case, its severity, the fix now in the design and the
 test or run that covers it. Test names are entries of the lists in
 dv/tests/ and run with ``make test-sim TESTS=name``.
@@ -180,3 +181,64 @@ case held for the plan.
      - An abort drops only the unread remainder of the packet owned by the
        frame in progress. Packets being written or queued are kept.
      - tx_abort, top_tx_abort
+
+4 Review of the channel estimate readout
+========================================
+
+The readout of the estimate through the register port (interface
+specification, section 5.10) adds a path from the host to the estimate
+banks. Its cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A host read that meets the estimate's own bank reads or writes
+       corrupts either the readout to the first-path unit and the rake or
+       the bin returned.
+     - High
+     - A read is accepted only while the estimate is readable, from the
+       end of its readout to the next acquisition, when the banks are
+       idle. An assertion in the estimate unit checks that a host read
+       never meets a bank update, write or readout read.
+     - cir_readout, and the assertion in every test that runs the
+       estimate unit
+   * - E2
+     - A read waiting on its bin while the next frame is acquired returns
+       a bin of the new estimate.
+     - Medium
+     - The bin is requested in the first access clock and returns four
+       clocks later. The first bank write of a new frame comes at least
+       one pair (683 clocks) after acquisition, so the read returns the
+       old bin, as the specification states.
+     - cir_readout (frame start 0 to 3 clocks after a read)
+   * - E3
+     - A reset during a read with wait states completes the access in
+       reset or returns a bin captured before it.
+     - Medium
+     - PREADY stays low in reset. After reset the estimate is not
+       readable, so the waiting access completes in the first clock with
+       PSLVERR and zero data.
+     - host_cir
+   * - E4
+     - An estimate stopped before its first pair leaves the banks of an
+       earlier frame, which would be read as this frame's estimate.
+     - Medium
+     - CIR_INFO.VALID is set only for an estimate of at least one pair,
+       and CIR_INFO.GROUP marks an estimate read from the group bank.
+     - ctrl_cir_readout, cir_readout
+   * - E5
+     - APB accesses were specified without wait states, so a master or a
+       proof that assumes none breaks on the read with wait states.
+     - Low
+     - Only CIR_RE has wait states, at most eight clocks, and the register
+       port section says so. The register-port proofs exclude it and bound
+       its wait.
+     - host_cir, make formal (apb)
+

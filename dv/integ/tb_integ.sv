@@ -210,6 +210,7 @@ module tb_integ;
   longint tx_samples;
   real    noise_sigma;
   real    carrier_hz;
+  longint dac_first;
 
   function automatic int adc_round(real value);
     int level;
@@ -244,6 +245,7 @@ module tb_integ;
         m = 3 * cycle + k;
         hist_re[int'(m % HIST)] = dac_valid[TX][k] ? real'(signed'(dac_re[TX][k])) : 0.0;
         hist_im[int'(m % HIST)] = dac_valid[TX][k] ? real'(signed'(dac_im[TX][k])) : 0.0;
+        if (dac_valid[TX][k] && dac_first < 0) dac_first = m;
       end
       tx_samples = 3 * cycle + LANES;
 
@@ -610,6 +612,8 @@ module tb_integ;
     int             bit_errors;
     bit             flagged_errors;
     real            sym_snr;
+    int             tx_gen;
+    int             rx_gen;
 
     $display("frame %0d: rate %0d, MAC header %0d, payload %0d octets", number, rate, mhr, len);
     ref_re.delete();
@@ -621,6 +625,11 @@ module tb_integ;
     block_error  = 0.0;
     configure(TX, rate, mhr);
     configure(RX, rate, mhr);
+    apb_read(TX, REG_STATUS, info);
+    tx_gen = int'(info[15:8]);
+    apb_read(RX, REG_STATUS, info);
+    rx_gen = int'(info[15:8]);
+    dac_first = -1;
 
     for (int i = 0; i < mhr + len; i++) packet.push_back(8'($urandom));
     send_packet(TX, packet);
@@ -661,6 +670,13 @@ module tb_integ;
     dac_time = {time_hi[7:0], time_lo};
     if (!info[0] || info[3:1] != 3'd0)
       fail($sformatf("frame %0d: TX status %08h, expected a SENT record", number, info));
+    if (int'(info[15:8]) != tx_gen)
+      fail($sformatf("frame %0d: TX status generation %0d, bank %0d", number, info[15:8], tx_gen));
+
+    // the SFD reference left the DAC at the reported time
+    if (dac_first < 0 || longint'(dac_time[39:6]) != dac_first + 2048 * longint'(n_rep + 8))
+      fail($sformatf("frame %0d: TX status time %010h, SFD reference sent as sample %0d", number,
+                     dac_time, dac_first + 2048 * longint'(n_rep + 8)));
 
     if (rx_queue.size() == 0) begin
       fail($sformatf("frame %0d: no RX packet within %0d clocks", number, limit));
@@ -691,6 +707,9 @@ module tb_integ;
       if (got.tuser != (expect_flags != 0))
         fail($sformatf("frame %0d: TUSER %0b", number, got.tuser));
     end
+    if (int'(got.trailer[1][15:8]) != rx_gen)
+      fail($sformatf("frame %0d: trailer generation %0d, bank %0d", number, got.trailer[1][15:8],
+                     rx_gen));
     if (int'(got.trailer[1][18:16]) != rate)
       fail($sformatf("frame %0d: trailer rate %0d", number, got.trailer[1][18:16]));
     if (int'(got.trailer[2][28:24]) != mhr)
@@ -742,10 +761,118 @@ module tb_integ;
     if (check_ts && !expect_flags[6] && (ts_error > TS_LIMIT || ts_error < -TS_LIMIT))
       fail($sformatf("frame %0d: timestamp off by %0d units", number, ts_error));
 
+    if (flags == 0) check_estimate(number);
+
     // receiver back to idle before the next frame
     wait_state(RX, 0, 400);
     apb_read(RX, REG_STATUS, rx_status);
     if (rx_status[2:0] != 3'd0) fail($sformatf("frame %0d: receiver not idle", number));
+  endtask
+
+  // ===========================================================================
+  // Channel estimate
+  // ===========================================================================
+  // On a single path every bin more than CIR_LOBE from the peak stays within
+  // the quantization and noise bound. Frame 0 is read whole, later frames
+  // around the peak and at every sixteenth bin.
+  localparam logic [11:0] CIR_CTRL_ADDR = 12'h0D0;
+  localparam logic [11:0] CIR_RE_ADDR   = 12'h0D4;
+  localparam logic [11:0] CIR_IM_ADDR   = 12'h0D8;
+  localparam logic [11:0] CIR_INFO_ADDR = 12'h0DC;
+  localparam int          CIR_BINS      = 1024;
+  localparam int          CIR_LOBE      = 5;
+  localparam int          CIR_SPAN      = 24;
+  localparam real         CIR_K         = 6.0;
+  localparam real         FE_STEPS      = 4.0;
+
+  int cir_re   [CIR_BINS];
+  int cir_im   [CIR_BINS];
+  bit cir_have [CIR_BINS];
+
+  task automatic cir_read(int first, int count);
+    logic [31:0] data_re;
+    logic [31:0] data_im;
+    apb_write(RX, CIR_CTRL_ADDR, 32'(first % CIR_BINS));
+    for (int i = 0; i < count; i++) begin
+      int bin;
+      bin = (first + i) % CIR_BINS;
+      apb_read(RX, CIR_RE_ADDR, data_re);
+      apb_read(RX, CIR_IM_ADDR, data_im);
+      cir_re[bin]   = int'($signed(data_re));
+      cir_im[bin]   = int'($signed(data_im));
+      cir_have[bin] = 1'b1;
+    end
+  endtask
+
+  function automatic int cir_distance(int a, int b);
+    int d;
+    d = ((a - b) % CIR_BINS + CIR_BINS) % CIR_BINS;
+    return d < CIR_BINS - d ? d : CIR_BINS - d;
+  endfunction
+
+  function automatic real cir_level(int bin);
+    int re_abs;
+    int im_abs;
+    re_abs = cir_re[bin] < 0 ? -cir_re[bin] : cir_re[bin];
+    im_abs = cir_im[bin] < 0 ? -cir_im[bin] : cir_im[bin];
+    return real'(re_abs > im_abs ? re_abs : im_abs);
+  endfunction
+
+  task automatic check_estimate(int number);
+    logic [31:0] info;
+    int          peak_bin;
+    int          pairs;
+    int          over;
+    int          worst_bin;
+    real         peak;
+    real         worst;
+    real         bound;
+    real         quant;
+    real         noise;
+    apb_read(RX, CIR_INFO_ADDR, info);
+    peak_bin = int'(info[9:0]);
+    pairs    = int'(info[22:16]);
+    if (info[24] !== 1'b1 || info[25] !== 1'b0 || pairs != N_CIR) begin
+      fail($sformatf("frame %0d: CIR_INFO %08h, expected a main-bank estimate of %0d pairs",
+                     number, info, N_CIR));
+      return;
+    end
+    foreach (cir_have[b]) cir_have[b] = 1'b0;
+    if (number == 0) cir_read(0, CIR_BINS);
+    else begin
+      cir_read(peak_bin + CIR_BINS - CIR_SPAN, 2 * CIR_SPAN + 1);
+      for (int b = 0; b < CIR_BINS; b += 16) if (!cir_have[b]) cir_read(b, 1);
+    end
+
+    // The channel here interpolates linearly, so a chip's peak sample is
+    // never below the chip level of 10 and the noise term needs no margin.
+    peak  = $sqrt(real'(cir_re[peak_bin]) ** 2 + real'(cir_im[peak_bin]) ** 2);
+    quant = CIR_K * (FE_STEPS / $sqrt(2.0) + 0.5) * 32.0 * real'(pairs);
+    noise = CIR_K * noise_sigma * peak / (10.0 * 1024.0 * real'(pairs))
+            * $sqrt(1024.0 * real'(pairs));
+    bound = $sqrt(quant * quant + noise * noise);
+    worst     = 0.0;
+    worst_bin = -1;
+    over      = 0;
+    foreach (cir_have[b]) begin
+      if (!cir_have[b]) continue;
+      if ($sqrt(real'(cir_re[b]) ** 2 + real'(cir_im[b]) ** 2) > peak / 0.85)
+        fail($sformatf("frame %0d: bin %0d larger than PEAK_BIN %0d", number, b, peak_bin));
+      if (cir_distance(b, peak_bin) <= CIR_LOBE) continue;
+      if (cir_level(b) > worst) begin
+        worst     = cir_level(b);
+        worst_bin = b;
+      end
+      if (cir_level(b) > bound) over++;
+    end
+    $display("frame %0d: estimate peak %0.0f at bin %0d, worst sidelobe %0.0f at bin %0d, bound %0.0f",
+             number, peak, peak_bin, worst, worst_bin, bound);
+    if (peak < 2.0 * bound)
+      fail($sformatf("frame %0d: estimate peak %0.0f not clear of the bound %0.0f", number, peak,
+                     bound));
+    if (over > 0)
+      fail($sformatf("frame %0d: %0d bins over the sidelobe bound %0.0f, worst %0.0f at bin %0d",
+                     number, over, bound, worst, worst_bin));
   endtask
 
   // ===========================================================================

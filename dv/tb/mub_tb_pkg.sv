@@ -329,6 +329,7 @@ package mub_tb_pkg;
     int                   idle_max;
     int                   wait_limit;
     logic [39:0]          access_time;
+    int                   last_waits;
 
     function new(string name, virtual mub_tb_dev_if vif, mub_tb_rng rng);
       this.name  = name;
@@ -382,6 +383,7 @@ package mub_tb_pkg;
       rdata       = vif.prdata;
       slverr      = vif.pslverr;
       access_time = vif.dev_time;
+      last_waits  = waits - 1;
       idle_bus();
       lock = 1'b0;
     endtask
@@ -558,6 +560,16 @@ package mub_tb_pkg;
       return int'(trailer[3][31:16]);
     endfunction
   endclass
+
+  // An unflagged packet holds exactly the octets its header announces.
+  function automatic void check_whole_or_flagged(string name, mub_tb_rx_pkt pkt);
+    if (pkt.flags() != 0) return;
+    if (pkt.rate() > 5 || pkt.mhr_len() > 16 || pkt.payload_len() > 1500)
+      fail($sformatf("%s RX packet: unflagged trailer with invalid header fields", name));
+    if (pkt.octets.size() != pkt.mhr_len() + pkt.payload_len())
+      fail($sformatf("%s RX packet: %0d octets, header says %0d + %0d, no flag", name,
+                     pkt.octets.size(), pkt.mhr_len(), pkt.payload_len()));
+  endfunction
 
   class mub_tb_axis_sink;
     virtual mub_tb_dev_if vif;
@@ -1436,6 +1448,375 @@ package mub_tb_pkg;
       apply_pending();
     endfunction
   endclass
+
+  // ===========================================================================
+  // Channel estimate readout and sidelobe check
+  // ===========================================================================
+  typedef struct {
+    logic [31:0] word;
+    bit          valid;
+    bit          group;
+    int          peak_bin;
+    int          pairs;
+  } mub_tb_cir_info_t;
+
+  // Bins outside the main lobe of a single path against the quantization
+  // and noise bound
+  class mub_tb_cir;
+    localparam int  BINS          = 1024;
+    localparam int  ANCHOR_BIN    = 256;
+    localparam int  ANCHOR_SLACK  = 4;
+    localparam int  MAIN_LOBE     = 5;
+    localparam int  RE_WAIT_MAX   = 8;
+    localparam real FE_SCALE      = 4.0;
+    localparam real CHIP_LEVEL    = 10.0;
+    localparam real PAIR_CHIPS    = 1024.0;
+    localparam real K_SIGMA       = 6.0;
+    localparam real PEAK_MARGIN   = 0.85;
+    localparam real CLEAR_FACTOR  = 2.0;
+    localparam logic [31:0] INFO_FIELDS = 32'h037F_03FF;
+
+    mub_tb_apb        apb;
+    mub_tb_rng        rng;
+    string            name;
+    int               span;
+    int               far_bins;
+    int               next_bin;
+    int               re   [BINS];
+    int               im   [BINS];
+    bit               have [BINS];
+    real              chip_peak;
+    int               calls;
+    int               frames_checked;
+    int               frames_overtaken;
+    real              last_bound;
+    real              last_peak;
+    real              last_worst;
+    int               last_worst_bin;
+    mub_tb_cir_info_t last_info;
+
+    function new(string name, mub_tb_apb apb, mub_tb_rng rng);
+      this.name        = name;
+      this.apb         = apb;
+      this.rng         = rng;
+      span             = 24;
+      far_bins         = 48;
+      next_bin         = 0;
+      chip_peak        = 0.0;
+      calls            = 0;
+      frames_checked   = 0;
+      frames_overtaken = 0;
+    endfunction
+
+    function int distance(int a, int b);
+      int d;
+      d = ((a - b) % BINS + BINS) % BINS;
+      return d < BINS - d ? d : BINS - d;
+    endfunction
+
+    function real magnitude(int bin);
+      return $sqrt(real'(re[bin]) * real'(re[bin]) + real'(im[bin]) * real'(im[bin]));
+    endfunction
+
+    // Smallest peak sample of one chip (two held samples through the
+    // channel's pulse) over every sub-sample delay.
+    function real chip_peak_min(mub_tb_channel channel);
+      real lowest, best, level, tau;
+      lowest = 2.0;
+      for (int f = 0; f < 64; f++) begin
+        best = 0.0;
+        for (int k = -4; k <= 6; k++) begin
+          tau   = real'(k) + real'(f) / 64.0;
+          level = channel.pulse_at(tau) + channel.pulse_at(tau - 1.0);
+          if (level > best) best = level;
+        end
+        if (best < lowest) lowest = best;
+      end
+      return lowest;
+    endfunction
+
+    // Quantization term, estimate units per rail. On a clean channel the
+    // rounding error is a fixed function of the neighbouring chips, not
+    // noise, so every sample is taken at its largest error.
+    function real quant_bound(int pairs);
+      return K_SIGMA * (FE_SCALE / $sqrt(2.0) + 0.5) * $sqrt(PAIR_CHIPS) * real'(pairs);
+    endfunction
+
+    // Noise term at the channel's set SNR. The gain from the DAC step to the
+    // estimate unit is taken from the path's peak, so the amplifier setting
+    // need not be known.
+    function real noise_bound(mub_tb_channel channel, int pairs, real peak);
+      real scale;
+      if (channel == null || !channel.noise_on || pairs <= 0) return 0.0;
+      if (chip_peak == 0.0) chip_peak = chip_peak_min(channel);
+      scale = peak / (CHIP_LEVEL * PAIR_CHIPS * real'(pairs) * chip_peak);
+      return K_SIGMA * channel.noise_sigma * scale * $sqrt(PAIR_CHIPS * real'(pairs));
+    endfunction
+
+    // the two terms are independent, so they add in power
+    function real total_bound(mub_tb_channel channel, int pairs, real peak);
+      real quant, noise;
+      quant = quant_bound(pairs);
+      noise = noise_bound(channel, pairs, peak);
+      return $sqrt(quant * quant + noise * noise);
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Register reads
+    // ---------------------------------------------------------------------------
+    task automatic read_info(output mub_tb_cir_info_t info);
+      logic [31:0] word;
+      apb.read(REG_CIR_INFO, word);
+      info.word     = word;
+      info.peak_bin = int'(word[CIR_PEAK_LSB+:10]);
+      info.pairs    = int'(word[CIR_PAIRS_LSB+:7]);
+      info.valid    = word[CIR_VALID];
+      info.group    = word[CIR_GROUP];
+      if ((word & ~INFO_FIELDS) != 0)
+        fail($sformatf("%s CIR_INFO %h: unlisted bits set", name, word));
+    endtask
+
+    task automatic seek(int bin);
+      bin = ((bin % BINS) + BINS) % BINS;
+      apb.write(REG_CIR_CTRL, 32'(bin));
+      next_bin = bin;
+    endtask
+
+    // One bin through CIR_RE then CIR_IM. ok is clear after an error
+    // response to CIR_RE, which the caller sorts out.
+    task automatic read_bin(output bit ok);
+      logic [31:0] data_re, data_im;
+      bit          err;
+      int          bin;
+      bin = next_bin;
+      ok  = 1'b0;
+      apb.access(1'b0, REG_CIR_RE, '0, 4'h0, data_re, err);
+      if (err) return;
+      if (apb.last_waits > RE_WAIT_MAX)
+        fail($sformatf("%s CIR_RE of bin %0d took %0d wait states", name, bin, apb.last_waits));
+      apb.access(1'b0, REG_CIR_IM, '0, 4'h0, data_im, err);
+      if (err) fail($sformatf("%s CIR_IM of bin %0d: PSLVERR", name, bin));
+      if (apb.last_waits != 0)
+        fail($sformatf("%s CIR_IM of bin %0d took %0d wait states", name, bin, apb.last_waits));
+      next_bin = (next_bin + 1) % BINS;
+      if ($isunknown({data_re, data_im})) begin
+        fail($sformatf("%s bin %0d: unknown data %h %h", name, bin, data_re, data_im));
+        return;
+      end
+      if (data_re[31:24] != {8{data_re[23]}} || data_im[31:24] != {8{data_im[23]}})
+        fail($sformatf("%s bin %0d: %h %h not sign-extended from 24 bits", name, bin, data_re,
+                       data_im));
+      re[bin]   = int'($signed(data_re));
+      im[bin]   = int'($signed(data_im));
+      have[bin] = 1'b1;
+      ok        = 1'b1;
+    endtask
+
+    // count bins from first, then CIR_CTRL must show the bin after the last
+    task automatic read_run(int first, int count, output bit ok);
+      logic [31:0] ctrl;
+      ok = 1'b1;
+      seek(first);
+      for (int i = 0; i < count && ok; i++) read_bin(ok);
+      if (!ok) return;
+      apb.read(REG_CIR_CTRL, ctrl);
+      if (ctrl !== 32'(next_bin))
+        fail($sformatf("%s CIR_CTRL %h after %0d bins from bin %0d, expected %0d", name, ctrl,
+                       count, ((first % BINS) + BINS) % BINS, next_bin));
+    endtask
+
+    // An error response to CIR_RE is right only when a receive frame has
+    // started since, which clears VALID.
+    task automatic sort_out_error(string what);
+      mub_tb_cir_info_t info;
+      logic [31:0]      status;
+      read_info(info);
+      apb.read(REG_STATUS, status);
+      if (!info.valid && int'(status[STATUS_STATE_LSB+:3]) == STATE_RX_FRAME) begin
+        frames_overtaken++;
+        note($sformatf("%s %s: the next receive frame started during the readout", name, what));
+      end else begin
+        fail($sformatf("%s %s: PSLVERR on CIR_RE of bin %0d (CIR_INFO %h, STATUS %h)", name,
+                       what, next_bin, info.word, status));
+      end
+    endtask
+
+    function void clear_bins();
+      foreach (have[b]) have[b] = 1'b0;
+    endfunction
+
+    // read every bin from a random start, or a span about the peak and a
+    // sample of far bins
+    task automatic read_estimate(mub_tb_cir_info_t info, bit full, output bit ok);
+      clear_bins();
+      if (full) begin
+        read_run(rng.range(0, BINS - 1), BINS, ok);
+        return;
+      end
+      read_run(info.peak_bin - span, 2 * span + 1, ok);
+      for (int i = 0; i < far_bins && ok; i++) begin
+        int bin;
+        do bin = rng.range(0, BINS - 1); while (distance(bin, info.peak_bin) <= span || have[bin]);
+        seek(bin);
+        read_bin(ok);
+      end
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // Checks
+    // ---------------------------------------------------------------------------
+    // PEAK_BIN holds the largest magnitude read, and a single path sits at
+    // the anchor bin.
+    function real check_peak(string what, mub_tb_cir_info_t info);
+      real peak, largest;
+      int  largest_bin;
+      if (!have[info.peak_bin]) begin
+        fail($sformatf("%s %s: peak bin %0d was not read", name, what, info.peak_bin));
+        return 0.0;
+      end
+      peak        = magnitude(info.peak_bin);
+      largest     = 0.0;
+      largest_bin = info.peak_bin;
+      foreach (have[b])
+        if (have[b] && magnitude(b) > largest) begin
+          largest     = magnitude(b);
+          largest_bin = b;
+        end
+      if (peak < PEAK_MARGIN * largest)
+        fail($sformatf("%s %s: PEAK_BIN %0d has magnitude %.0f, bin %0d has %.0f", name, what,
+                       info.peak_bin, peak, largest_bin, largest));
+      if (distance(info.peak_bin, ANCHOR_BIN) > ANCHOR_SLACK)
+        fail($sformatf("%s %s: single path at bin %0d, expected within %0d of bin %0d", name,
+                       what, info.peak_bin, ANCHOR_SLACK, ANCHOR_BIN));
+      return peak;
+    endfunction
+
+    // bins read, for offline analysis (+cir_dump=FILE)
+    function void dump(string what, mub_tb_cir_info_t info);
+      string path;
+      int    fd;
+      if (!$value$plusargs("cir_dump=%s", path)) return;
+      fd = $fopen(path, "a");
+      if (fd == 0) begin
+        fail($sformatf("%s: cannot write %s", name, path));
+        return;
+      end
+      foreach (have[b])
+        if (have[b]) $fwrite(fd, "%s|%0d|%0d|%0d|%0d|%0d\n", what, info.pairs, info.peak_bin, b, re[b], im[b]);
+      $fclose(fd);
+    endfunction
+
+    function void check_sidelobes(string what, mub_tb_cir_info_t info, mub_tb_channel channel);
+      real level, worst, bound, peak;
+      int  worst_bin, count, over;
+      peak  = check_peak(what, info);
+      bound = total_bound(channel, info.pairs, peak);
+      if (peak < CLEAR_FACTOR * bound)
+        fail($sformatf("%s %s: peak magnitude %.0f is not clear of the sidelobe bound %.0f",
+                       name, what, peak, bound));
+      worst     = 0.0;
+      worst_bin = -1;
+      count     = 0;
+      over      = 0;
+      foreach (have[b]) begin
+        if (!have[b] || distance(b, info.peak_bin) <= MAIN_LOBE) continue;
+        count++;
+        level = real'(re[b] < 0 ? -re[b] : re[b]);
+        if (im[b] > level || -im[b] > level) level = real'(im[b] < 0 ? -im[b] : im[b]);
+        if (level > worst) begin
+          worst     = level;
+          worst_bin = b;
+        end
+        if (level > bound) begin
+          over++;
+          if (over <= 4)
+            fail($sformatf("%s %s: sidelobe (%0d, %0d) at bin %0d, %0d from the peak, bound %.0f",
+                           name, what, re[b], im[b], b, b - info.peak_bin, bound));
+        end
+      end
+      if (over > 4) fail($sformatf("%s %s: %0d bins over the sidelobe bound", name, what, over));
+      if (count == 0) fail($sformatf("%s %s: no bin outside the main lobe was read", name, what));
+      dump(what, info);
+      last_bound     = bound;
+      last_peak      = peak;
+      last_worst     = worst;
+      last_worst_bin = worst_bin;
+      note($sformatf("%s %s: %0d pairs, peak %.0f at bin %0d, %0d far bins, worst %.0f at bin %0d, bound %.0f (%.1f dB under the peak)",
+                     name, what, info.pairs, peak, info.peak_bin, count, worst, worst_bin, bound,
+                     20.0 * $log10(peak / bound)));
+      cover_hit("cir_sidelobe_check");
+    endfunction
+
+    // After a good frame on a single path: a valid main-bank estimate of
+    // pairs_expected pairs (any count when negative) with no sidelobe.
+    task automatic check_single_path(string what, mub_tb_channel channel, int pairs_expected,
+                                     bit full = 0);
+      mub_tb_cir_info_t info, after;
+      bit               ok;
+      calls++;
+      read_info(info);
+      last_info = info;
+      if (!info.valid) begin
+        fail($sformatf("%s %s: CIR_INFO %h, no valid estimate after the frame", name, what,
+                       info.word));
+        return;
+      end
+      if (info.group) fail($sformatf("%s %s: GROUP set for a whole estimate", name, what));
+      if (info.pairs == 0) fail($sformatf("%s %s: VALID with no pairs", name, what));
+      if (pairs_expected >= 0 && info.pairs != pairs_expected)
+        fail($sformatf("%s %s: CIR_INFO.PAIRS %0d, expected %0d", name, what, info.pairs,
+                       pairs_expected));
+      read_estimate(info, full, ok);
+      if (!ok) begin
+        sort_out_error(what);
+        return;
+      end
+      read_info(after);
+      if (after.valid && after.word !== info.word)
+        fail($sformatf("%s %s: CIR_INFO changed from %h to %h during the readout", name, what,
+                       info.word, after.word));
+      check_sidelobes(what, info, channel);
+      frames_checked++;
+      if (full) cover_hit("cir_full_read");
+    endtask
+
+    // at the end of a test: some estimate must have been checked
+    function void report();
+      note($sformatf("%s: %0d estimates checked, %0d overtaken by the next frame", name,
+                     frames_checked, frames_overtaken));
+      if (calls > 0 && frames_checked == 0)
+        fail($sformatf("%s: no channel estimate was checked", name));
+    endfunction
+  endclass
+
+  // One checker per register port. The first cir_full estimates of each
+  // device are read whole (+cir_full=N, default 1), the others in part.
+  mub_tb_cir cir_checkers[string];
+
+  function automatic mub_tb_cir cir_checker(mub_tb_apb apb);
+    longint unsigned seed;
+    mub_tb_rng       draw;
+    if (!cir_checkers.exists(apb.name)) begin
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      draw                   = new(seed ^ 64'hC14E_57A7_E000_0000 ^ longint'(apb.name.len()));
+      cir_checkers[apb.name] = new({apb.name, " estimate"}, apb, draw);
+    end
+    return cir_checkers[apb.name];
+  endfunction
+
+  // after a good frame on a channel that the test declares single-path
+  task automatic check_estimate(mub_tb_apb apb, mub_tb_channel channel, string what,
+                                int pairs_expected);
+    mub_tb_cir estimate;
+    int        full_reads;
+    if (!$value$plusargs("cir_full=%d", full_reads)) full_reads = 1;
+    estimate = cir_checker(apb);
+    estimate.check_single_path(what, channel, pairs_expected, estimate.calls < full_reads);
+  endtask
+
+  function automatic void report_estimates();
+    foreach (cir_checkers[name]) cir_checkers[name].report();
+  endfunction
 
   // ===========================================================================
   // Frame comparison

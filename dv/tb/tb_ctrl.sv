@@ -20,6 +20,8 @@ module tb_ctrl;
   localparam int BLOCK_CLOCKS  = 1366;
   localparam int ESTIMATE_CLKS = 342;
   localparam int FLAG_ABORTED  = 4;
+  localparam int FLAG_SHORT    = 5;
+  localparam int FLAG_TS_BAD   = 6;
 
   // A receive frame ends one estimate window after its last sample has passed
   // the front end. The front end's own latency is not specified, so a commit
@@ -331,6 +333,15 @@ module tb_ctrl;
     return bank;
   endfunction
 
+  // whether generation g was in force in some clock from first to last
+  function automatic bit generation_seen(int d, int g, longint first, longint last);
+    if (gen_at(d, first) == g) return 1;
+    for (int i = 0; i < apply_cycle[d].size(); i++)
+      if (apply_cycle[d][i] >= first && apply_cycle[d][i] < last && apply_gen[d][i] == g)
+        return 1;
+    return 0;
+  endfunction
+
   // no commit may be applied in clocks first to last (a frame in progress)
   function automatic void busy_window(int d, longint first, longint last, string what);
     for (int i = 0; i < apply_cycle[d].size(); i++)
@@ -527,6 +538,14 @@ module tb_ctrl;
         if (pkt.trailer[1][31:20] != 0 || pkt.trailer[2][31:29] != 0
             || pkt.trailer[3][15:14] != 0)
           fail($sformatf("%s RX packet: unlisted trailer bits set", name_of(d)));
+
+        // a frame lasts at most about 790,000 clocks before its packet ends
+        if (!generation_seen(d, pkt.generation(), longint'(pkt.end_cycle) - 800_000,
+                             longint'(pkt.end_cycle))) begin
+          gen_errors++;
+          fail($sformatf("%s RX packet: generation %0d was not in force during the frame",
+                         name_of(d), pkt.generation()));
+        end
         rx_done[d].push_back(pkt);
       end
     end
@@ -988,6 +1007,11 @@ module tb_ctrl;
       else busy_window(rd, sfd_at, last, {what, " (receive)"});
     end else if (rx_acq >= 0) busy_window(rd, rx_acq, rx_acq, {what, " (acquisition)"});
     void'(check_packet(rd, pkt, frame, rx_acq, first, sfd_at, what));
+    if (full_frame(pkt) && pkt.flags() == 0) begin
+      mub_tb_bank_t rx_bank;
+      rx_bank = bank_at(rd, rx_acq);
+      check_estimate(apb[rd], channel[rd], what, rx_acq >= 0 ? rx_bank.n_cir : -1);
+    end
   endtask
 
   // common bank for both devices, applied while idle
@@ -2078,6 +2102,273 @@ module tb_ctrl;
   endtask
 
   // ===========================================================================
+  // Channel estimate readout
+  // ===========================================================================
+  localparam logic [31:0] CIR_SUMMARY = 32'h027F_03FF;
+
+  longint      poll_clock [$];
+  logic [31:0] poll_word  [$];
+  bit          poll_stop;
+  int          poll_re_checks;
+
+  // a read of CIR_RE while VALID is clear: error, zero data, no wait state
+  task automatic cir_re_refused(int d, string where);
+    logic [31:0] data;
+    bit          err;
+    apb[d].access(1'b0, REG_CIR_RE, '0, 4'h0, data, err);
+    if (!err || data !== 32'h0 || apb[d].last_waits != 0)
+      fail($sformatf("%s: CIR_RE %s: PSLVERR %0b, data %h, %0d wait states", name_of(d), where,
+                     err, data, apb[d].last_waits));
+    else cover_hit("cir_re_refused");
+  endtask
+
+  // before any frame: nothing valid, BIN ten bits wide, read-only registers
+  task automatic cir_rules_idle(int d);
+    logic [31:0] data;
+    apb[d].read_expect(REG_CIR_INFO, 32'h0);
+    cir_re_refused(d, "after reset");
+    apb[d].read_expect(REG_CIR_CTRL, 32'h0);
+    apb[d].write(REG_CIR_CTRL, 32'hFFFF_FFFF);
+    apb[d].read_expect(REG_CIR_CTRL, 32'h3FF);
+
+    // CIR_IM returns the capture, zero since reset, and advances BIN past 1,023
+    apb[d].read(REG_CIR_IM, data);
+    if (data !== 32'h0) fail($sformatf("%s: CIR_IM %h before any capture", name_of(d), data));
+    apb[d].read_expect(REG_CIR_CTRL, 32'h0);
+    apb[d].read_expect(REG_CIR_CTRL, 32'h0);
+
+    apb[d].write(REG_CIR_INFO, 32'hFFFF_FFFF, 1'b1);
+    apb[d].write(REG_CIR_RE, 32'hFFFF_FFFF, 1'b1);
+    apb[d].write(REG_CIR_IM, 32'hFFFF_FFFF, 1'b1);
+    apb[d].read_expect(REG_CIR_INFO, 32'h0);
+    apb[d].read_expect(REG_CIR_CTRL, 32'h0);
+    cover_hit("cir_rules_idle");
+  endtask
+
+  // With a valid estimate: CIR_RE rereads the same bin, CIR_IM returns the
+  // same capture and advances BIN at each read, and the walk wraps at 1,023.
+  // Values are compared with the whole read made just previous.
+  task automatic cir_rules_valid(int d);
+    mub_tb_cir   estimate;
+    logic [31:0] first_re, second_re, first_im, second_im, ctrl;
+    bit          ok;
+    int          bin;
+    estimate = cir_checker(apb[d]);
+    bin      = rng.range(0, 1023);
+    apb[d].write(REG_CIR_CTRL, 32'(bin));
+    apb[d].read(REG_CIR_RE, first_re);
+    apb[d].read(REG_CIR_RE, second_re);
+    apb[d].read_expect(REG_CIR_CTRL, 32'(bin));
+    apb[d].read(REG_CIR_IM, first_im);
+    apb[d].read(REG_CIR_IM, second_im);
+    apb[d].read_expect(REG_CIR_CTRL, 32'((bin + 2) % 1024));
+    if (first_re !== second_re || first_im !== second_im)
+      fail($sformatf("%s: bin %0d read twice gives %h %h, then %h %h", name_of(d), bin, first_re,
+                     first_im, second_re, second_im));
+    if (estimate.have[bin]
+        && (int'($signed(first_re)) != estimate.re[bin] || int'($signed(first_im)) != estimate.im[bin]))
+      fail($sformatf("%s: bin %0d reads %h %h, the whole read gave %0d %0d", name_of(d), bin,
+                     first_re, first_im, estimate.re[bin], estimate.im[bin]));
+
+    // across the wrap
+    estimate.seek(1021);
+    for (int i = 0; i < 5; i++) begin
+      bin = (1021 + i) % 1024;
+      estimate.read_bin(ok);
+      if (!ok) fail($sformatf("%s: PSLVERR on CIR_RE of bin %0d with VALID set", name_of(d), bin));
+    end
+    apb[d].read(REG_CIR_CTRL, ctrl);
+    if (ctrl !== 32'd2) fail($sformatf("%s: CIR_CTRL %h after bins 1,021 to 2", name_of(d), ctrl));
+    else cover_hit("cir_bin_wrap");
+  endtask
+
+  // CIR_INFO samples through a receive frame
+  task automatic cir_poller(int d);
+    logic [31:0] word;
+    poll_clock.delete();
+    poll_word.delete();
+    poll_re_checks = 0;
+    while (!poll_stop) begin
+      apb[d].read(REG_CIR_INFO, word);
+      poll_clock.push_back(now(d));
+      poll_word.push_back(word);
+      if (!word[CIR_VALID] && poll_re_checks < 2) begin
+        poll_re_checks++;
+        cir_re_refused(d, "while VALID is clear");
+      end
+
+      // leave the port free for two clocks, or other accesses starve
+      wait_clocks(d, 2);
+    end
+  endtask
+
+  // VALID holds through the acquisition clock, is clear from the next clock
+  // until the new estimate is read out, and the summary does not change
+  // while it is clear.
+  function automatic void cir_valid_rules(int d, logic [31:0] previous, longint from, string what);
+    longint acq;
+    bit     cleared, set_again;
+    acq = -1;
+    for (int k = 0; k < acq_cycle[d].size(); k++)
+      if (acq < 0 && acq_cycle[d][k] >= from) acq = acq_cycle[d][k];
+    cleared   = 1'b0;
+    set_again = 1'b0;
+    foreach (poll_clock[i]) begin
+      if (acq < 0 || poll_clock[i] <= acq) begin
+        if (poll_word[i] !== previous)
+          fail($sformatf("%s: %s: CIR_INFO %h in clock %0d, %h before the frame (acquisition %0d)",
+                         name_of(d), what, poll_word[i], poll_clock[i], previous, acq));
+      end else if (!set_again) begin
+        if (poll_word[i][CIR_VALID]) begin
+          set_again = 1'b1;
+          if (!cleared)
+            fail($sformatf("%s: %s: VALID still set in clock %0d after the acquisition in %0d",
+                           name_of(d), what, poll_clock[i], acq));
+        end else begin
+          if (!cleared && poll_clock[i] == acq + 1) cover_hit("cir_valid_clear_first_clock");
+          cleared = 1'b1;
+          if ((poll_word[i] & CIR_SUMMARY) !== (previous & CIR_SUMMARY))
+            fail($sformatf("%s: %s: CIR_INFO %h while VALID is clear, %h before the frame", name_of(d),
+                           what, poll_word[i], previous));
+        end
+      end else if (!poll_word[i][CIR_VALID]) begin
+        fail($sformatf("%s: %s: VALID fell again in clock %0d", name_of(d), what,
+                       poll_clock[i]));
+      end
+    end
+    if (acq >= 0 && !cleared)
+      fail($sformatf("%s: %s: VALID never seen clear after the acquisition in clock %0d",
+                     name_of(d), what, acq));
+    if (acq >= 0 && cleared) cover_hit("cir_valid_cleared");
+  endfunction
+
+  // A's frame of N_rep 16 with B armed arm_offset clocks after its first
+  // sample arrives, while CIR_INFO is polled.
+  task automatic late_armed_frame(longint arm_offset, string what, output mub_tb_rx_pkt pkt);
+    frame_t       frame;
+    mub_tb_rx_pkt none;
+    logic [39:0]  when;
+    logic [31:0]  previous;
+    longint       arrive, rx_acq, start;
+    bit           sent;
+    make_frame(frame, 3, 2, 20);
+    apb[1].read(REG_CIR_INFO, previous);
+    when      = time_ahead(0, 3000, 16);
+    arrive    = predicted_arrival(0, 1, when, 16);
+    start     = now(1);
+    sent      = 1'b0;
+    poll_stop = 1'b0;
+    fork
+      begin
+        deliver(0, 1, frame, 1'b1, when, 1'b0, what, rx_acq, none);
+        sent = 1'b1;
+      end
+      cir_poller(1);
+    join_none
+    while (now(1) < arrive + arm_offset) wait_clock(1);
+    rx_start(1);
+    while (!sent) wait_clock(0);
+    wait_packet(1, 20000, pkt);
+    poll_stop = 1'b1;
+    wait_clocks(1, 20);
+    cir_valid_rules(1, previous, start, what);
+  endtask
+
+  // Frames at N_cir 2, 8 and 64 read whole, then frames whose SFD stops
+  // the estimate after one or two pairs, so that only the group bank holds
+  // an estimate.
+  task automatic test_cir_readout();
+    frame_t           frame;
+    mub_tb_rx_pkt     pkt;
+    mub_tb_cir        estimate;
+    mub_tb_cir_info_t info;
+    longint           rx_acq, arm_offset;
+    int               n_cir_list[3], n_rep, tries_limit, group_hits;
+    real              peak, bound;
+    bit               ok;
+    n_cir_list  = '{2, 8, 64};
+    arm_offset  = 7 * PAIR_CLOCKS;
+    tries_limit = 8;
+    estimate    = cir_checker(apb[1]);
+    set_irq(1, 32'(1) << IRQ_RX_ACQ);
+    cir_rules_idle(1);
+
+    foreach (n_cir_list[n]) begin
+      int n_cir;
+      n_cir = n_cir_list[n];
+      n_rep = n_cir + 8 > 16 ? n_cir + 8 : 16;
+
+      // whole estimate at the shortest preamble allowed for n_cir
+      configure(0, 3, 2, n_rep, 8);
+      configure(1, 3, 2, n_rep, n_cir);
+      make_frame(frame, 3, 2, 20);
+      rx_start(1);
+      wait_clocks(1, 200);
+      deliver(0, 1, frame, 1'b1, time_ahead(0, 2000, n_rep), 1'b1,
+              $sformatf("N_cir %0d frame", n_cir), rx_acq, pkt);
+      if (estimate.frames_checked > 0 && estimate.last_info.pairs == n_cir)
+        cover_hit($sformatf("cir_pairs_%0d", n_cir));
+      if (n == 0) cir_rules_valid(1);
+      settle_idle(1);
+
+      // late arming until the main bank stays empty
+      configure(0, 3, 2, 16, 8);
+      group_hits = 0;
+      for (int t = 0; t < tries_limit && group_hits == 0; t++) begin
+        string what;
+        what = $sformatf("N_cir %0d, armed %0d clocks late", n_cir, arm_offset);
+        late_armed_frame(arm_offset, what, pkt);
+        estimate.read_info(info);
+        if (pkt == null) begin
+          note($sformatf("%s: no packet", what));
+          arm_offset -= PAIR_CLOCKS / 2;
+        end else if (!pkt.flags()[FLAG_SHORT]) begin
+          note($sformatf("%s: whole estimate, flags %h", what, pkt.flags()));
+          if (!info.valid || info.group || info.pairs != n_cir)
+            fail($sformatf("%s: CIR_INFO %h after an unshortened frame", what, info.word));
+          arm_offset += n_cir * PAIR_CLOCKS;
+        end else if (!info.valid) begin
+          note($sformatf("%s: no pair accumulated, flags %h", what, pkt.flags()));
+          if (info.word[CIR_PAIRS_LSB+:7] == 0 && info.word != 0)
+            fail($sformatf("%s: CIR_INFO %h", what, info.word));
+          arm_offset -= PAIR_CLOCKS / 2;
+        end else if (!info.group) begin
+          note($sformatf("%s: main bank of %0d pairs, flags %h", what, info.pairs, pkt.flags()));
+          if (info.pairs % 2 != 0 || info.pairs >= n_cir)
+            fail($sformatf("%s: shortened estimate of %0d pairs", what, info.pairs));
+          estimate.check_single_path(what, channel[1], info.pairs, 1'b1);
+          arm_offset += info.pairs * PAIR_CLOCKS;
+        end else begin
+          group_hits++;
+          note($sformatf("%s: group bank of %0d pairs, flags %h", what, info.pairs,
+                         pkt.flags()));
+          if (!(info.pairs inside {1, 2}))
+            fail($sformatf("%s: group bank estimate of %0d pairs", what, info.pairs));
+          if (!pkt.flags()[FLAG_TS_BAD])
+            fail($sformatf("%s: empty main bank without TS_INVALID, flags %h", what,
+                           pkt.flags()));
+          estimate.read_estimate(info, 1'b1, ok);
+          if (!ok) fail($sformatf("%s: PSLVERR reading the group bank", what));
+          else begin
+            // The open group's a and b cross terms do not cancel, so only
+            // the path itself is checked here.
+            peak  = estimate.check_peak(what, info);
+            bound = estimate.total_bound(channel[1], info.pairs, peak);
+            if (peak < 2.0 * bound)
+              fail($sformatf("%s: group bank peak %.0f under twice the bound %.0f", what, peak,
+                             bound));
+            cover_hit($sformatf("cir_group_%0d", n_cir));
+          end
+        end
+        settle_idle(1);
+      end
+      if (group_hits == 0)
+        fail($sformatf("no group bank estimate at N_cir %0d in %0d late-armed frames", n_cir,
+                       tries_limit));
+    end
+  endtask
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
   initial begin
@@ -2144,6 +2435,7 @@ module tb_ctrl;
       "live":            test_live();
       "reset":           test_reset();
       "reconfig":        test_reconfig();
+      "cir_readout":     test_cir_readout();
       default:           fail($sformatf("unknown test '%s'", test_name));
     endcase
 
@@ -2159,6 +2451,7 @@ module tb_ctrl;
         fail($sformatf("%s: %0d unexpected receive packets", name_of(d), rx_done[d].size()));
     end
     report_cover();
+    report_estimates();
     check_cover(cover_list);
     if (error_count == 0) begin
       $display("TEST PASSED");
