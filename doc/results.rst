@@ -13,9 +13,9 @@ monitor, the channel model, the gain amplifier and the ADC. Device A sends
 a frame built by the reference model and device B receives it. Device B is
 reset and configured before every frame (N_rep 16, N_cir 8, single receive
 mode, a random antenna port and random antenna delays), armed with
-RX_START and followed at once by A's TX_START. The reset is needed because
-receive state carried from one frame to the next loses or flags later
-frames (section 5), so every figure below is a figure of single frames.
+RX_START and followed at once by A's TX_START, so every frame starts from
+the same receiver state. A run of ten frames without the reset gave the
+same behaviour (ten frames delivered, 60.4 ps RMS).
 
 The analog path of the channel model is the DAC's hold followed by a
 Gaussian low-pass filter with its -3 dB point at 250 MHz. It leaves the
@@ -26,10 +26,10 @@ taps and the filter:
 
 * the per-sample SNR is the received preamble power per sample over the
   complex noise variance per sample;
-* Eb/N0 follows the floating-point BER script (dv/scripts/ber_float.py):
-  the received payload-section power per sample, times 4,096 samples per
-  CCDM block, over the payload bits per block, against the complex noise
-  variance per sample.
+* Eb/N0 is the received payload-section power per sample, times 4,096
+  samples per CCDM block, over the payload bits per block, against the
+  complex noise variance per sample. Pilot and CCDM overhead is therefore
+  inside Eb.
 
 The true time of a frame follows the interface specification, section 1.
 It is the instant at which the DAC starts to hold the first sample of the
@@ -39,35 +39,33 @@ B's port. The timestamp error is the trailer's RX timestamp less this
 time. The make targets also print a score against the centre of the held
 sample, half a sample (500.8 ps) later, which decides nothing.
 
-The runs were made on 2026-12-20 on a shared machine, on the working
-tree at commit 217df0c, which held uncommitted changes of the acq, fp,
-host, rake and rx units. The timestamp figures are from runs started at
-09:06, after the first-path unit began to refer its timestamp to the
-start of the held sample. The BER figures are from a run of 09:06 to
-09:34. Two runs of the same seed on RTL of different times can differ
-after the first changed frame.
+The full timestamp runs below were made before the sidelobe check of the
+channel estimate (test plan, section 6) was added to tb_targets. Their
+short versions in make test run with it.
 
 2 Summary
 =========
 
 The targets of the requirements and the measured figures are given in the
-following table. The BER rows give the RTL's BER at 0.5 dB above the float
-receiver's crossing of 1e-3 (section 4).
+following table. The BER rows give the Eb/N0 that the RTL needs at a BER
+of 1e-3 beyond the floating-point receiver's, both decoding the same
+frames (section 4).
 
-===========================  ======  ========  ===================  ======  ===
-Target                       Limit   Measured  Make target          Frames  Met
-===========================  ======  ========  ===================  ======  ===
-Timestamp RMS, one path      100 ps  48.4 ps   target-ts            300     yes
-Timestamp p95, multipath     300 ps  188.1 ps  target-ts-multipath  300     yes
-BER, QPSK, float + 0.5 dB    1e-3    3.1e-5    target-ber           112     yes
-BER, 16-QAM, float + 0.5 dB  1e-3    <1.6e-5   target-ber           112     yes
-===========================  ======  ========  ===================  ======  ===
+===========================  =======  ========  ===================  ======  ===
+Target                       Limit    Measured  Make target          Frames  Met
+===========================  =======  ========  ===================  ======  ===
+Timestamp RMS, one path      100 ps   44.6 ps   target-ts            300     yes
+Timestamp p95, multipath     300 ps   204.8 ps  target-ts-multipath  300     yes
+BER 1e-3, QPSK, RTL loss     0.5 dB   0.00 dB   target-ber           288     yes
+BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.11 dB   target-ber           288     yes
+===========================  =======  ========  ===================  ======  ===
 
-The timestamp rows are from the runs made after the first-path unit's bias
-table was built from the stated pulse model (section 3.3). The BER rows
-compare the RTL with the floating-point receiver on the receiver's own
-channel draws, not on the same channel realisations, so the comparison is
-not yet the one that the architecture describes (section 4).
+The timestamp figures were measured on 2026-12-20 from 12:10 to 12:55 UTC
+on commit e58a0a4, which holds the final acquisition and first-path RTL
+(the later rake changes do not reach the timestamp). The BER figures were
+measured from 11:20 to 12:21 UTC on the working tree at commit 90adc78
+with the estimate readout added (section 4). The machine was shared with
+other runs, so the wall-clock times are long.
 
 3 Timestamp error
 =================
@@ -92,19 +90,18 @@ Scoring                   dv/scripts/ts_score.py --check rms --frames 300
 ========================  =================================================
 
 The results are given in the following table. All 300 frames were
-delivered with a valid timestamp. The run took 9 min 55 s of wall-clock
-time with 10 runs in parallel.
+delivered with a valid timestamp. The runs were made 4 in parallel.
 
-==========  ==========  ==========  ====================
-Mean        RMS         p95         Range
-==========  ==========  ==========  ====================
-+6.0 ps     144.4 ps    249.0 ps    -312.7 to +325.7 ps
-==========  ==========  ==========  ====================
+==========  ==========  ==========
+Mean        RMS         p95
+==========  ==========  ==========
++5.1 ps     44.6 ps     83.4 ps
+==========  ==========  ==========
 
-The RMS target of 100 ps is missed. The error is centred, so the miss is
-the spread of single frames. The first run (08:21 to 08:31, before the
-half-sample correction of the first-path unit) gave a mean of +522.5 ps,
-an RMS of 541.5 ps and a spread of 142 ps about its mean.
+The error is mostly noise. An analysis of earlier runs found a
+drift-dependent bias of about +30 to -10 ps across the clock-offset range,
+because the first-path unit's bias table does not model the path's spread
+during the estimate. It has not been measured again on this RTL.
 
 3.2 First path 6 dB below and 10 ns ahead of the strongest
 -----------------------------------------------------------
@@ -113,149 +110,181 @@ The conditions of target-ts-multipath are those of section 3.1, except
 that the channel has a first path and, 10 ns later, a path 6 dB stronger,
 each with a random phase and together of unit power. The -15 dB per-sample
 SNR refers to the total received power. The 300 frames are 30 runs of 10
-(seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300.
-The run took 12 min 50 s with 6 runs in parallel.
+(seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300,
+and were run 4 in parallel. The results are given in the following table.
 
-The results are given in the following table.
+==========  ==========  ==========  ==================
+Mean        RMS         p95         Largest error
+==========  ==========  ==========  ==================
++4.1 ps     96.1 ps     204.8 ps    354.7 ps
+==========  ==========  ==========  ==================
 
-==========  ==========  ==========
-Mean        RMS         p95
-==========  ==========  ==========
-+74.8 ps    838.5 ps    334.3 ps
-==========  ==========  ==========
-
-The 95th-percentile target of 300 ps is missed. Two frames (seed 2014
-frame 9 and seed 2017 frame 3) were timed on the strongest path, about
-10 ns late, which also sets the RMS. Without them the errors lie between
--446 and +443 ps with an RMS of 166 ps. Two earlier runs before the
-half-sample correction (150 frames at 08:33 and 300 frames at 08:45) gave
-a p95 of 804.6 and 797.5 ps, with one and two frames on the strongest path
-and one and two frames flagged SHORT_EST.
-
-3.3 After the bias-table change
--------------------------------
-
-The first-path unit's interpolation bias table was first computed for an
-ideal band limit. It is now built from the stated pulse model of the first
-path unit's description (two-sample hold through a Gaussian low-pass with
-its -3 dB point at 250 MHz), which removed a sawtooth of about +-230 ps
-against the arrival phase. Both timestamp targets were then run again with
-4 runs in parallel on the working tree of 09:35 to 09:48 (the same
-conditions and seeds as sections 3.1 and 3.2). The results are given in the
-following table.
-
-=====================  ==========  ==========  ==========  ====
-Target                 Mean        RMS         p95         Met
-=====================  ==========  ==========  ==========  ====
-target-ts              +3.4 ps     48.4 ps     102.6 ps    yes
-target-ts-multipath    +72.3 ps    825.8 ps    188.1 ps    yes
-=====================  ==========  ==========  ==========  ====
-
-In the multipath run 2 of 300 frames were still timed on the strongest
-path, about 10 ns late, which sets the RMS (96.7 ps without them). The
-remaining single-path error is mostly noise (about 43 ps standard
-deviation) and a drift-dependent bias of about +30 to -10 ps across the
-clock-offset range.
+Every frame was timed on its first path. The first-path search passes two
+adjacent bins when their sum exceeds 2.25 times the threshold (first-path
+unit description, section 2), which finds a first path that sits just
+under the threshold in one of its two bins. Before that rule 2 of 300
+frames were timed on the strongest path, 10 ns late.
 
 4 Bit error rate
 ================
 
-The conditions of target-ber are given in the following table.
+4.1 Method
+----------
+
+The RTL and the floating-point receiver decode the same frames. For every
+frame the testbench records the ADC samples that device B receives, with
+their device time, in frame_<n>.adc of the run's folder, and the frame's
+RTL bit errors, noise variance and amplifier gain in frames.csv, with the
+payload in payload.hex. The float receiver (dv/scripts/ber_float.py) then
+decodes exactly those samples, so both receivers see the same taps,
+delay, noise, amplifier gain and ADC rounding. The records of a full run
+take about 2.1 GB in the build folder. The conditions of target-ber are
+given in the following table.
 
 ========================  =================================================
 Condition                 Value
 ========================  =================================================
-Frames                    16 per point, as 4 runs of 4, 500 payload octets
-                          (4,000 bits), no MAC header
-Points, QPSK              7, 8, 9, 10, 11, 11.5 and 12 dB Eb/N0
-Points, 16-QAM            11, 12, 13, 14, 15, 15.5 and 16 dB Eb/N0
+Frames                    48 per point, as 6 runs of 8 (six seeds per point
+                          from 6001 to 6056 for QPSK and 7001 to 7056 for
+                          16-QAM), 1,500 payload octets (12,000 bits) each,
+                          no MAC header
+Bits per point            576,000
+Points, QPSK              6.5 to 9.0 dB Eb/N0 in steps of 0.5 dB
+Points, 16-QAM            10.5 to 13.0 dB Eb/N0 in steps of 0.5 dB
 Channel                   taps at 0, 3 and 8 samples, 0, -3 and -6 dB,
                           unit total power, random phases redrawn every
-                          frame, first tap uniform in 20 to 30 ns
+                          frame, first tap uniform in 20 to 30 ns, analog
+                          filter of section 1
 Clock offsets             none (0 ppm on both devices)
-Float receiver            dv/scripts/ber_float.py with its defaults (20
-                          frames of 500 octets per point, known taps and
-                          timing, one sample per chip per finger)
+Receiver settings         N_rep 16, N_cir 8, AGC on
 Scoring                   dv/scripts/ber_compare.py
 ========================  =================================================
 
-The float receiver's channel has the same profile and Eb/N0 definition but
-no analog filter, and its draws are its own. A frame whose payload is not
-delivered counts all its payload bits as errors. The target is met when the
-RTL's BER, interpolated in log BER at 0.5 dB above the float receiver's
-crossing of 1e-3, is at most 1e-3. The run took 27 min 38 s with 8 runs in
-parallel. All 224 frames were delivered with good headers and none carried
-SHORT_EST.
+A frame that is not delivered, or whose PHY header or HCS fails, counts
+all its payload bits as errors, for either receiver. For each receiver the
+Eb/N0 at a BER of 1e-3 is interpolated linearly in log BER between the
+last point above 1e-3 and the next point. The target is met when the RTL's
+point lies at most 0.5 dB above the float receiver's. The comparison
+script also prints a 5 to 95 % interval of the difference from 1,000
+resamplings of the frames of each point, drawn alike for both receivers,
+which decides nothing.
 
-The RTL points are given in the following table.
+The float receiver also decodes every frame a second time with Gaussian
+noise added to the recorded samples, so that the noise at the ADC rises by
+0.5 dB. The noise added follows from the frame's noise variance and B's
+amplifier gain, which the testbench records. On the same frames, the RTL
+meets the target at a point when its bit errors do not exceed those of
+this second decode. This one-point form decides the short runs of
+section 4.4.
 
-=======  ======  =======  ======  =========
-Mapping  Eb/N0   Bits     Errors  BER
-=======  ======  =======  ======  =========
-QPSK     7.0     64,000   276     4.31e-03
-QPSK     8.0     64,000   88      1.37e-03
-QPSK     9.0     64,000   25      3.91e-04
-QPSK     10.0    64,000   4       6.25e-05
-QPSK     11.0    64,000   2       3.13e-05
-QPSK     11.5    64,000   2       3.13e-05
-QPSK     12.0    64,000   0       0
-16-QAM   11.0    64,000   257     4.02e-03
-16-QAM   12.0    64,000   93      1.45e-03
-16-QAM   13.0    64,000   35      5.47e-04
-16-QAM   14.0    64,000   6       9.38e-05
-16-QAM   15.0    64,000   0       0
-16-QAM   15.5    64,000   0       0
-16-QAM   16.0    64,000   0       0
-=======  ======  =======  ======  =========
+4.2 Floating-point receiver
+---------------------------
 
-The crossings of 1e-3 and the outcome are given in the following table.
-The column "float, both samples" is ber_float.py with --chip-samples 2,
-which the same make target prints for comparison only.
+The float receiver (receive_frame in dv/model/mub_model/rx_float.py) has
+the receive structure of the architecture and computes in double
+precision, without the RTL's word lengths. Its steps are given in the
+following table.
 
-=======  ========  ===================  ========  ==================  ===
-Mapping  Float     Float, both samples  RTL       RTL BER at float    Met
-                                                  + 0.5 dB
-=======  ========  ===================  ========  ==================  ===
-QPSK     11.14 dB  8.09 dB              8.25 dB   3.1e-05             yes
-16-QAM   15.13 dB  12.25 dB             12.38 dB  below 1.6e-05       yes
-=======  ========  ===================  ========  ==================  ===
+================  ==========================================================
+Step              Float receiver
+================  ==========================================================
+Front end         none, because the recorded samples already carry B's
+                  amplifier gain and the channel model adds no DC offset
+Pair timing       peak of abs(C_a[n])^2 + abs(C_b[n + 1024])^2 summed over
+                  every pair of the record, one sample per chip, taken as
+                  bin 256
+SFD               pair-to-pair products of C_a at the peak, matched to the
+                  preamble and SFD signs
+Carrier offset    pair-to-pair phase step over 12 preamble and the 8 SFD
+                  pairs, refined by a straight-line fit of the phases,
+                  removed from the samples
+Estimate          1,024 bins of C_a and sign-corrected C_b over 8 pairs,
+                  the last ending one pair before the SFD
+Fingers           the 16 strongest bins, one sample per chip each
+Combining         maximal-ratio, with the conjugate estimate as weight
+Pilot tracking    second-order loop per MCIDS block on its four pilots
+                  (phase gain 0.25, frequency gain 0.01), amplitude
+                  averaged with weight 1/16 after the first 16 blocks
+Back end          CCDM inverse through the transpose, max-log LLRs,
+                  descrambling, PHY header and HCS checked
+================  ==========================================================
 
-Both mappings meet the target. The RTL is about 2.8 dB better than the
-float receiver with its defaults and within 0.2 dB of the float receiver
-that uses both samples of each chip. The comparison with the defaults
-therefore measures a difference in receiver structure rather than the
-fixed-point loss. The comparison that the architecture describes, the
-floating-point receiver run on the same channel realisations as the RTL,
-has not been run and stays open.
+The float receiver takes no timing, tap or carrier value from the
+testbench. It knows N_rep, as the RTL does from its active bank. Unlike
+the RTL it works offline: the pair timing comes from every pair of the
+record and the carrier offset also from the SFD pairs, where the RTL
+acquires on the first pairs and refines as they arrive. Its loop gains are
+its own choice. The 0.5 dB therefore holds the RTL's word lengths, its
+acquisition schedule and its loop settings together against these
+choices. The second decode of section 4.1 uses the testbench's noise
+variance and amplifier gain only to size the added noise.
 
-Two earlier runs on the RTL of 08:33 and 08:45 gave the same curves within
-their sampling error, but lost one 16-QAM frame each to SFD time-outs
-(seed 7012 at 15.0 dB and seed 7052 at 15.5 dB) and flagged SHORT_EST on
-14 and 10 of their 16-QAM frames. In the second of them the lost frame
-made 16-QAM miss the target (BER 7.6e-3 at 15.63 dB).
+4.3 Results
+-----------
+
+The run (make target-ber) took 60 min 28 s of wall-clock time on the
+loaded machine, with 3 simulations and then 3 float decodes in parallel.
+All 72 runs passed, and every frame of both receivers was delivered with
+a good header. The amplifier gain was still from the first estimate pair
+to the end of every frame. The points are given in the following table.
+The last column is the float receiver on the same samples with the noise
+raised by 0.5 dB.
+
+=======  ======  ======  ========  ======  ========  ==============
+Mapping  Eb/N0   RTL     RTL BER   Float   Float     Float errors,
+                 errors            errors  BER       noise +0.5 dB
+=======  ======  ======  ========  ======  ========  ==============
+QPSK     6.5     3,647   6.33e-3   3,492   6.06e-3   5,164
+QPSK     7.0     2,379   4.13e-3   2,312   4.01e-3   3,498
+QPSK     7.5     1,412   2.45e-3   1,359   2.36e-3   2,281
+QPSK     8.0     778     1.35e-3   781     1.36e-3   1,385
+QPSK     8.5     459     7.97e-4   454     7.88e-4   768
+QPSK     9.0     269     4.67e-4   264     4.58e-4   493
+16-QAM   10.5    3,217   5.59e-3   3,005   5.22e-3   4,211
+16-QAM   11.0    2,121   3.68e-3   1,981   3.44e-3   2,938
+16-QAM   11.5    1,506   2.61e-3   1,461   2.54e-3   2,114
+16-QAM   12.0    808     1.40e-3   719     1.25e-3   1,168
+16-QAM   12.5    614     1.07e-3   562     9.76e-4   897
+16-QAM   13.0    374     6.49e-4   330     5.73e-4   573
+=======  ======  ======  ========  ======  ========  ==============
+
+The points at a BER of 1e-3 and the outcome are given in the following
+table.
+
+=======  ========  ========  ==========  ===================  ===
+Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
+=======  ========  ========  ==========  ===================  ===
+QPSK     8.28 dB   8.28 dB   +0.00 dB    -0.02 to +0.03 dB    yes
+16-QAM   12.45 dB  12.56 dB  +0.11 dB    +0.05 to +0.19 dB    yes
+=======  ========  ========  ==========  ===================  ===
+
+Both mappings meet the target. At every point the RTL also made fewer bit
+errors than the float receiver with the noise raised by 0.5 dB. The
+16-QAM curves of both receivers flatten between 12 and 13 dB, so its
+interpolated points depend more on the point spacing than the QPSK ones.
+
+4.4 Short runs
+--------------
+
+The entries targets_ber_qpsk_short and targets_ber_16qam_short of
+dv/tests/targets.yaml run in make test. Each sends 3 frames of 1,500
+octets, QPSK at 7.5 dB and 16-QAM at 11.5 dB, near a BER of 2e-3. The
+testbench then runs the float receiver on the recorded frames (plusarg
+float_check) and fails when the RTL's bit errors exceed those of the float
+receiver with the noise raised by 0.5 dB, or when the latter are fewer
+than 20. On the RTL of 11:18 both passed, with 86 RTL errors against 133
+(QPSK) and 84 against 133 (16-QAM).
 
 5 Known issues
 ==============
 
-The following faults were seen in these runs.
+The following are open for the measured targets.
 
-* Before the bias-table change the single-path spread (144 ps RMS at -15
-  dB per sample) exceeded the 100 ps target, and before the first-path
-  unit's correction the timestamps read half a sample late.
-* The BER comparison uses the floating-point receiver's own channel draws
-  and no analog filter, not the same channel realisations as the RTL.
-* A multipath frame is occasionally timed on the strongest path (2 of
-  300).
-* On the RTL of 08:33 and 08:45, SHORT_EST was flagged on some 16-pair
-  frames with N_cir 8, more often at high SNR, although N_rep = N_cir + 8
-  is inside the receiver limits of the air interface specification,
-  section 10, and two 16-QAM frames were lost to SFD time-outs. Neither
-  was seen in the final runs.
-* Receive frames after the first one after a reset are lost or flagged,
-  which is why B is reset before every frame.
-
-The short versions in dv/tests/targets.yaml apply the same limits to four
-frames (timestamps) or three frames (BER) and run in make test. On the RTL
-of 09:22 all six runs pass (RMS 52 to 96 ps over four single-path frames),
-which a sample of four frames allows although the 300-frame figure misses
-the target.
+* The timestamp can keep a drift-dependent bias of about +30 to -10 ps
+  across +-20 ppm (section 3.1).
+* The 16-QAM BER curves of both receivers flatten between 12 and 13 dB, so
+  the 16-QAM crossing depends on the point spacing (section 4.3).
+* The full runs of the targets are not part of CI. Their short versions
+  in dv/tests/targets.yaml apply the same limits to four frames each (the
+  timestamp runs) or three frames each (the BER runs) and run in make
+  test.

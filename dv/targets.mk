@@ -14,12 +14,13 @@ TS_FRAMES        ?= 10
 TS_MP_RUNS       ?= 30
 TS_MP_FRAMES     ?= 10
 
-# BER: RTL points from below its own crossing to above the float receiver's,
-# RUNS x FRAMES each
-BER_POINTS       ?= qpsk:7,8,9,10,11,11.5,12;16qam:11,12,13,14,15,15.5,16
-BER_RUNS         ?= 4
-BER_FRAMES       ?= 4
-BER_LEN          ?= 500
+# BER: points around both receivers' crossings, RUNS x FRAMES each, at most
+# three simulations at a time
+BER_POINTS       ?= qpsk:6.5,7,7.5,8,8.5,9;16qam:10.5,11,11.5,12,12.5,13
+BER_RUNS         ?= 6
+BER_FRAMES       ?= 8
+BER_LEN          ?= 1500
+BER_JOBS         ?= 3
 
 RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeout $(TARGET_TIMEOUT)
 
@@ -64,23 +65,19 @@ target-ts-multipath:
 # ------------------------------------------------------------------------------
 # Fixed-point BER against the floating-point receiver
 # ------------------------------------------------------------------------------
+# Every run records B's ADC samples of each frame in its own folder. The float
+# receiver then decodes exactly those samples, and both curves come from the
+# same frames.
 target-ber:
 	rm -rf $(TARGET_BUILD)/ber
-	mkdir -p $(TARGET_BUILD)/ber
-	$(PYTHON) dv/scripts/ber_float.py --csv $(TARGET_BUILD)/ber/float.csv \
-	  > $(TARGET_BUILD)/ber/float.log || { cat $(TARGET_BUILD)/ber/float.log; exit 1; }
-	cat $(TARGET_BUILD)/ber/float.log
 	$(PYTHON) dv/scripts/target_runs.py ber --name target_ber --runs $(BER_RUNS) \
 	  --frames $(BER_FRAMES) --len $(BER_LEN) --first-seed 3001 --points '$(BER_POINTS)' \
 	  --out $(TARGET_BUILD)/ber/runs.yaml
-	$(RUN_TESTS) --lists $(TARGET_BUILD)/ber/runs.yaml --build $(TARGET_BUILD)/ber; \
+	$(PYTHON) dv/scripts/run_tests.py -j $(BER_JOBS) --timeout $(TARGET_TIMEOUT) \
+	  --lists $(TARGET_BUILD)/ber/runs.yaml --build $(TARGET_BUILD)/ber; \
 	  echo $$? > $(TARGET_BUILD)/ber/runs.status
-	@echo "float receiver with both samples of each chip, for comparison only:"
-	-$(PYTHON) dv/scripts/ber_float.py --chip-samples 2 --csv $(TARGET_BUILD)/ber/float2.csv \
-	  > $(TARGET_BUILD)/ber/float2.log
-	-$(PYTHON) dv/scripts/ber_compare.py --float $(TARGET_BUILD)/ber/float2.csv \
-	  $(TARGET_BUILD)/ber/target_ber_*/ber.csv | grep -v '^PASS\|^FAIL\|met:'
-	@echo "target:"
-	$(PYTHON) dv/scripts/ber_compare.py --float $(TARGET_BUILD)/ber/float.csv \
-	  $(TARGET_BUILD)/ber/target_ber_*/ber.csv
+	$(PYTHON) dv/scripts/ber_float.py --jobs $(BER_JOBS) \
+	  --records $(TARGET_BUILD)/ber/target_ber_*_s*/ > $(TARGET_BUILD)/ber/float.log; \
+	  status=$$?; cat $(TARGET_BUILD)/ber/float.log; exit $$status
+	$(PYTHON) dv/scripts/ber_compare.py $(TARGET_BUILD)/ber/target_ber_*/float.csv
 	@test "$$(cat $(TARGET_BUILD)/ber/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }

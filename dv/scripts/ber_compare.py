@@ -1,22 +1,24 @@
 #!/usr/bin/env python3
 # ==============================================================================
-# ber_compare.py : RTL BER against the floating-point receiver
+# ber_compare.py : RTL BER against the float receiver, same frames
 # ==============================================================================
-"""Compare the RTL BER with the floating-point receiver at BER 1e-3.
+"""Compare the RTL with the floating-point receiver at BER 1e-3.
 
-The float CSV is the one that ber_float.py writes with --csv (header line,
-then mapping, ebn0_db, bits, errors, ber, header_failures). Each RTL CSV holds
-lines of mapping, ebn0_db, bits, errors, frames, header_failures from one run
-of tb_targets; runs at the same mapping and point are summed. A frame whose
+The inputs are the float.csv files that ber_float.py writes into the record
+folders of the BER runs. Every line is one frame, with the bit errors of the
+RTL and of the float receiver on exactly the same ADC samples, and of the
+float receiver on those samples with the noise raised by a margin. Frames
+at the same mapping and Eb/N0 are summed into one point. A frame whose
 payload was not delivered counts every payload bit as an error.
 
-For each mapping the float receiver's crossing of 1e-3 is interpolated in
-log BER. The RTL meets the target when its BER at 0.5 dB above that point,
-interpolated in log BER between the two RTL points around it, is at most
-1e-3. A point with no error is taken as half an error for the interpolation.
-The RTL crossing and the BER over delivered frames only are printed for
-information. Exit status 1 means a miss, a mapping without data, or a
-point outside the RTL points.
+For each mapping and receiver the Eb/N0 at BER 1e-3 is interpolated
+linearly in log BER between the last point above 1e-3 and the next point,
+a point without errors being taken as half an error. The target is met
+when the RTL's crossing lies at most 0.5 dB above the float receiver's. A
+5 to 95 % interval of that difference is printed from 1,000 resamplings of
+the frames of every point, made alike for both receivers, and decides
+nothing. Exit status 1 means a miss, a mapping without data, or a crossing
+outside the points.
 """
 
 import argparse
@@ -26,130 +28,122 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+import numpy as np
+
 TARGET_BER = 1e-3
 MARGIN_DB = 0.5
 MAPPINGS = ("qpsk", "16qam")
+RESAMPLINGS = 1000
+FIELDS = ("bits", "rtl_errors", "rtl_lost", "float_errors", "float_lost", "margin_errors")
 
 
 class CompareError(Exception):
     pass
 
 
-def read_float(path):
-    curves = defaultdict(dict)
-    if not path.is_file():
-        raise CompareError(f"{path}: no such file")
-    with path.open(newline="") as handle:
-        for row in csv.DictReader(handle):
-            try:
-                point = round(float(row["ebn0_db"]), 3)
-                curves[row["mapping"]][point] = (int(row["bits"]), int(row["errors"]))
-            except (KeyError, ValueError):
-                raise CompareError(f"{path}: cannot parse {row!r}") from None
-    return curves
-
-
-def read_rtl(paths):
-    curves = defaultdict(lambda: defaultdict(lambda: [0, 0, 0, 0]))
+def read_frames(paths):
+    """{mapping: {ebn0: array of frames x FIELDS}} and the margins seen."""
+    frames = defaultdict(lambda: defaultdict(list))
+    margins = set()
     for path in paths:
         if not path.is_file():
             raise CompareError(f"{path}: no such file")
         with path.open(newline="") as handle:
-            for number, row in enumerate(csv.reader(handle), start=1):
-                if not row:
-                    continue
+            for row in csv.DictReader(handle):
                 try:
-                    mapping = row[0]
-                    point = round(float(row[1]), 3)
-                    counts = [int(field) for field in row[2:6]]
-                except (IndexError, ValueError):
-                    raise CompareError(f"{path}:{number}: cannot parse {row!r}") from None
-                total = curves[mapping][point]
-                for index, value in enumerate(counts):
-                    total[index] += value
-    return curves
+                    point = round(float(row["ebn0_db"]), 3)
+                    frames[row["mapping"]][point].append([int(row[f]) for f in FIELDS])
+                    margins.add(round(float(row["margin_db"]), 3))
+                except (KeyError, ValueError):
+                    raise CompareError(f"{path}: cannot parse {row!r}") from None
+    return ({mapping: {point: np.array(rows) for point, rows in points.items()}
+             for mapping, points in frames.items()}, margins)
 
 
 def crossing(points):
     """Eb/N0 where the BER last falls through 1e-3, interpolated in log BER."""
     ordered = sorted(points)
     above = [index for index, (_, ber) in enumerate(ordered) if ber > TARGET_BER]
-    if not above:
+    if not above or above[-1] + 1 == len(ordered):
         return None
-    index = above[-1]
-    if index + 1 == len(ordered):
-        return None
-    (x0, ber0), (x1, ber1) = ordered[index], ordered[index + 1]
-    if ber1 <= 0.0:
-        return None
+    (x0, ber0), (x1, ber1) = ordered[above[-1]], ordered[above[-1] + 1]
     return x0 + (math.log10(ber0) - math.log10(TARGET_BER)) / (
         math.log10(ber0) - math.log10(ber1)) * (x1 - x0)
 
 
-def ber_at(points, x):
-    """BER at x, interpolated in log BER, or None outside the points."""
-    ordered = sorted(points)
-    for (x0, ber0), (x1, ber1) in zip(ordered, ordered[1:]):
-        if x0 <= x <= x1:
-            if ber0 <= TARGET_BER and ber1 <= TARGET_BER:
-                return max(ber0, ber1)
-            if ber0 > TARGET_BER and ber1 > TARGET_BER:
-                return min(ber0, ber1)
-            fraction = (x - x0) / (x1 - x0)
-            return 10.0 ** (math.log10(ber0) + fraction * (math.log10(ber1) - math.log10(ber0)))
-    return None
+def curve(points, column):
+    """(Eb/N0, BER) of one receiver, half an error where none was seen."""
+    bits = FIELDS.index("bits")
+    return [(x, max(rows[:, column].sum(), 0.5) / rows[:, bits].sum())
+            for x, rows in points.items()]
+
+
+def crossings(points):
+    rtl = crossing(curve(points, FIELDS.index("rtl_errors")))
+    flt = crossing(curve(points, FIELDS.index("float_errors")))
+    return rtl, flt
+
+
+def interval(points, rng):
+    """5 and 95 % points of the crossing difference over resampled frames."""
+    differences = []
+    for _ in range(RESAMPLINGS):
+        drawn = {x: rows[rng.integers(0, len(rows), len(rows))] for x, rows in points.items()}
+        rtl, flt = crossings(drawn)
+        if rtl is not None and flt is not None:
+            differences.append(rtl - flt)
+    if len(differences) < RESAMPLINGS // 2:
+        return None
+    return np.percentile(differences, [5.0, 95.0])
+
+
+def report(mapping, points, margins):
+    print(f"{mapping}:")
+    print(f"  {'Eb/N0 dB':>8}  {'frames':>6}  {'bits':>9}  {'RTL err':>7}  {'RTL BER':>9}  "
+          f"{'lost':>4}  {'float err':>9}  {'float BER':>9}  {'lost':>4}  "
+          f"{'float -' + '/'.join(f'{m:.1f}' for m in sorted(margins)) + ' dB':>14}")
+    for x, rows in sorted(points.items()):
+        total = rows.sum(axis=0)
+        bits, rtl, rtl_lost, flt, flt_lost, margin = (int(v) for v in total)
+        print(f"  {x:8.2f}  {len(rows):6d}  {bits:9d}  {rtl:7d}  {rtl / bits:9.2e}  "
+              f"{rtl_lost:4d}  {flt:9d}  {flt / bits:9.2e}  {flt_lost:4d}  {margin:14d}")
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("--float", type=Path, required=True, dest="float_csv",
-                        help="CSV of ber_float.py")
-    parser.add_argument("rtl", type=Path, nargs="*", help="CSV files of the RTL runs")
+    parser.add_argument("results", type=Path, nargs="+", help="float.csv files of ber_float.py")
     args = parser.parse_args(argv)
 
     try:
-        float_curves = read_float(args.float_csv)
-        rtl_curves = read_rtl(args.rtl)
+        frames, margins = read_frames(args.results)
     except CompareError as error:
         print(f"FAIL: {error}")
         return 1
 
+    rng = np.random.default_rng(1)
     failures = []
     for mapping in MAPPINGS:
-        print(f"{mapping}:")
-        if not float_curves.get(mapping) or not rtl_curves.get(mapping):
-            failures.append(f"{mapping}: no float or no RTL points")
+        points = frames.get(mapping)
+        if not points:
+            failures.append(f"{mapping}: no frames")
             continue
-        print(f"  {'Eb/N0 dB':>8}  {'frames':>6}  {'bits':>8}  {'errors':>6}  {'BER':>9}  "
-              f"{'lost':>8}  {'delivered':>9}")
-        rtl_points = []
-        for point, (bits, errors, frames, header_failures) in sorted(
-                rtl_curves[mapping].items()):
-            ber = max(errors, 0.5) / bits
-            lost_bits = header_failures * bits // frames if frames else 0
-            delivered = ((errors - lost_bits) / (bits - lost_bits)
-                         if bits > lost_bits else math.nan)
-            rtl_points.append((point, ber))
-            print(f"  {point:8.2f}  {frames:6d}  {bits:8d}  {errors:6d}  {errors / bits:9.2e}  "
-                  f"{header_failures:8d}  {delivered:9.2e}")
-        float_points = [(point, max(errors, 0.5) / bits)
-                        for point, (bits, errors) in float_curves[mapping].items()]
-        float_cross = crossing(float_points)
-        rtl_cross = crossing(rtl_points)
-        if float_cross is None:
-            failures.append(f"{mapping}: float receiver does not cross 1e-3 inside its points")
+        report(mapping, points, margins)
+        rtl, flt = crossings(points)
+        if rtl is None or flt is None:
+            failures.append(f"{mapping}: BER 1e-3 not crossed inside the points "
+                            f"(RTL {rtl}, float {flt})")
             continue
-        print(f"  BER 1e-3: float receiver {float_cross:.2f} dB, RTL "
-              + (f"{rtl_cross:.2f} dB" if rtl_cross is not None else "not crossed inside its points"))
-        check = float_cross + MARGIN_DB
-        ber = ber_at(rtl_points, check)
-        if ber is None:
-            failures.append(f"{mapping}: {check:.2f} dB is outside the RTL points")
-        elif ber <= TARGET_BER:
-            print(f"  met: RTL BER {ber:.2e} at {check:.2f} dB")
+        spread = interval(points, rng)
+        print(f"  BER 1e-3: float receiver {flt:.2f} dB, RTL {rtl:.2f} dB, "
+              f"RTL needs {rtl - flt:+.2f} dB"
+              + (f" (5 to 95 %: {spread[0]:+.2f} to {spread[1]:+.2f} dB)"
+                 if spread is not None else ""))
+        if rtl - flt <= MARGIN_DB:
+            print(f"  met: {rtl - flt:+.2f} dB is within {MARGIN_DB} dB")
         else:
-            failures.append(f"{mapping}: RTL BER {ber:.2e} at {check:.2f} dB, over {TARGET_BER:g}")
+            failures.append(f"{mapping}: RTL needs {rtl - flt:+.2f} dB more than the float "
+                            f"receiver, over {MARGIN_DB} dB")
     for failure in failures:
         print(f"FAIL: {failure}")
     if failures:

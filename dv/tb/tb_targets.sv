@@ -113,6 +113,8 @@ module tb_targets;
   string           csv_path;
   string           centre_csv_path;
   string           ber_csv_path;
+  string           record_dir;
+  string           root_dir;
   int              frames;
   real             ppm_a;
   real             ppm_b;
@@ -123,6 +125,7 @@ module tb_targets;
   real             rms_limit_ps;
   real             p95_limit_ps;
   real             ber_limit;
+  real             float_margin_db;
   longint          max_cycles;
 
   // Offsets not given are drawn from the seed, up to 20 ppm either way.
@@ -137,6 +140,8 @@ module tb_targets;
     if (!$value$plusargs("csv=%s", csv_path)) csv_path = "";
     if (!$value$plusargs("centre_csv=%s", centre_csv_path)) centre_csv_path = "";
     if (!$value$plusargs("ber_csv=%s", ber_csv_path)) ber_csv_path = "";
+    if (!$value$plusargs("adc_dump=%s", record_dir)) record_dir = "";
+    if (!$value$plusargs("root=%s", root_dir)) root_dir = ".";
     if (!$value$plusargs("frames=%d", frames)) frames = 1;
     if (!$value$plusargs("ppm_a=%f", ppm_a)) ppm_a = -20.0 + 40.0 * draw.uniform();
     if (!$value$plusargs("ppm_b=%f", ppm_b)) ppm_b = -20.0 + 40.0 * draw.uniform();
@@ -147,6 +152,7 @@ module tb_targets;
     if (!$value$plusargs("rms_limit_ps=%f", rms_limit_ps)) rms_limit_ps = -1.0;
     if (!$value$plusargs("p95_limit_ps=%f", p95_limit_ps)) p95_limit_ps = -1.0;
     if (!$value$plusargs("ber_limit=%f", ber_limit)) ber_limit = -1.0;
+    if (!$value$plusargs("float_check=%f", float_margin_db)) float_margin_db = -1.0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
   end
 
@@ -275,6 +281,7 @@ module tb_targets;
           fail($sformatf("B RX packet: TUSER %0b with flags %h", pkt.tuser, pkt.flags()));
         if (pkt.trailer[1][31:20] != 0 || pkt.trailer[2][31:29] != 0 || pkt.trailer[3][15:14] != 0)
           fail("B RX packet: unlisted trailer bits set");
+        check_whole_or_flagged("B", pkt);
         rx_done_b.push_back(pkt);
       end
     end
@@ -405,9 +412,8 @@ module tb_targets;
   // ===========================================================================
   // One frame from A to B
   // ===========================================================================
-  // B is reset before every frame. Receive state carried from one frame to
-  // the next loses or flags later frames, and these runs measure timing and
-  // errors of single frames.
+  // B is reset before every frame, so every frame of a run starts from the
+  // same receiver state.
   task automatic prepare_receiver(mub_tb_tx_vec vec);
     reset_device(1, 8);
     mac[1].shadow.rate           = vec.rate;
@@ -422,6 +428,10 @@ module tb_targets;
     mac[1].commit();
   endtask
 
+  // B's amplifier gain as A's DAC frame ends, before B's AGC is released
+  real frame_gain_db;
+  real frame_gain_change;
+
   // Send the vector's packet from A with B listening. Returns B's packet,
   // or null, and A's DAC frame.
   task automatic send_frame(int index, mub_tb_tx_vec vec, output mub_tb_dac_frame frame,
@@ -433,6 +443,8 @@ module tb_targets;
     mac[1].rx_start();
     mac[0].tx_start(vec.mhr_len + vec.payload_len);
     mon[0].wait_frame(vec.samples / 3 + 3000, frame);
+    frame_gain_db     = front[1].gain_db_now($realtime);
+    frame_gain_change = b_time_at(front[1].change_time);
     if (!compare_dac("A", frame, vec)) return;
     mac[0].check_tx_status(frame, vec.sfd_offset);
 
@@ -567,6 +579,9 @@ module tb_targets;
         fail($sformatf("frame %0d: TS_INVALID flag, no timestamp", f));
         continue;
       end
+      // the estimate stands whatever the payload's CRC-32 gave
+      if (profile == "single" && (pkt.flags() & 16'h0070) == 0)
+        check_estimate(apb[1], channel, $sformatf("frame %0d", f), mac[1].active.n_cir);
       error_units = real'(time_diff(reported, 40'(longint'($floor(truth))))) -
           (truth - $floor(truth));
       errors_ps.push_back(error_units * TIME_UNIT_PS);
@@ -620,16 +635,22 @@ module tb_targets;
   // ===========================================================================
   // Bit-error-rate test
   // ===========================================================================
+  // Every frame's ADC samples at B go to frame_<n>.adc in the record
+  // folder (by default the folder of the BER CSV), with one line per frame
+  // in frames.csv, so that the float receiver can run on the same samples.
   task automatic test_ber();
     mub_tb_tx_vec vec;
     byte unsigned payload[$];
     longint bits, errors;
     int header_failures;
     int fd;
+    int record_fd;
 
     vec = load_vec(vec_name);
     vec.payload(payload);
     configure_a(vec);
+    if (record_dir == "" && ber_csv_path != "") record_dir = folder_of(ber_csv_path);
+    record_fd       = open_records(payload);
     bits            = 0;
     errors          = 0;
     header_failures = 0;
@@ -656,7 +677,12 @@ module tb_targets;
           $pow(10.0, ebn0_db / 10.0);
       channel.noise_on = 1'b1;
       channel.noise_sigma = $sqrt(noise_var / 2.0);
+      if (record_fd != 0) front[1].dump_to($sformatf("%s/frame_%0d.adc", record_dir, f));
       send_frame(f, vec, frame, pkt);
+      if (record_fd != 0) begin
+        $fclose(front[1].dump_fd);
+        front[1].dump_fd = 0;
+      end
 
       // undelivered payload bits count as errors
       frame_errors = 0;
@@ -673,6 +699,29 @@ module tb_targets;
       end
       bits += 8 * payload.size();
       errors += longint'(frame_errors);
+      if (record_fd != 0)
+        $fwrite(
+            record_fd,
+            "%0d,%s,%0d,%0d,%.2f,%0d,%0d,%0d,%0d,%0d,%.6f,%.6f,%.4f,%.1f,%.4f,frame_%0d.adc\n",
+            f,
+            mapping_name(
+                vec.rate
+            ),
+            vec.rate,
+            vec.n_rep,
+            ebn0_db,
+            payload.size(),
+            8 * payload.size(),
+            frame_errors,
+            pkt == null || pkt.flags() [FLAG_HCS_ERR] || pkt.flags() [FLAG_HDR_INVALID],
+            pkt == null ? 65535 : int'(pkt.flags()),
+            noise_var,
+            power,
+            frame_gain_db,
+            frame_gain_change,
+            first_delay_ns,
+            f
+        );
       note($sformatf(
            "frame %0d: payload power %.2f, noise variance %.2f, flags %h, %0d bit errors",
            f,
@@ -702,6 +751,47 @@ module tb_targets;
     end
     if (ber_limit > 0.0 && real'(errors) / real'(bits) > ber_limit)
       fail($sformatf("BER %.3e over %.1e", real'(errors) / real'(bits), ber_limit));
+    if (record_fd != 0) $fclose(record_fd);
+    if (float_margin_db >= 0.0) float_check();
+  endtask
+
+  function automatic string folder_of(string path);
+    for (int i = path.len() - 1; i > 0; i--) if (path[i] == "/") return path.substr(0, i - 1);
+    return ".";
+  endfunction
+
+  function automatic int open_records(const ref byte unsigned payload[$]);
+    int fd;
+    if (record_dir == "") return 0;
+    fd = open_csv({record_dir, "/payload.hex"});
+    foreach (payload[k]) $fwrite(fd, "%02x\n", payload[k]);
+    $fclose(fd);
+    fd = open_csv({record_dir, "/frames.csv"});
+    $fwrite(fd, "frame,mapping,rate,n_rep,ebn0_db,octets,bits,rtl_errors,rtl_lost,flags,noise_var,",
+            "power,gain_db,gain_change_time,first_delay_ns,adc_file\n");
+    return fd;
+  endfunction
+
+  // The float receiver runs on the recorded frames with the noise raised by
+  // the margin, and the script's exit status decides.
+  task automatic float_check();
+    string command;
+    int    status;
+    if (record_dir == "") begin
+      fail("float check without recorded frames (+adc_dump= or +ber_csv=)");
+      return;
+    end
+    command = $sformatf(
+        "python3 %s/dv/scripts/ber_float.py --records %s --margin %.2f --check > %s/float_check.log 2>&1",
+        root_dir,
+        record_dir,
+        float_margin_db,
+        record_dir
+    );
+    note(command);
+    status = $system(command);
+    void'($system($sformatf("cat %s/float_check.log", record_dir)));
+    if (status != 0) fail($sformatf("float receiver check failed (status %0d)", status));
   endtask
 
   // ===========================================================================
@@ -779,6 +869,7 @@ module tb_targets;
     endcase
 
     repeat (200) @(posedge dev_a.clk);
+    report_estimates();
     if (mac[0].expected.size() != 0)
       fail($sformatf("%0d TX commands without a status record", mac[0].expected.size()));
     if (error_count == 0) begin

@@ -1,5 +1,5 @@
 # ==============================================================================
-# rx_float.py : floating-point receiver with known timing and taps
+# rx_float.py : floating-point RAKE receiver with acquisition
 # ==============================================================================
 
 import dataclasses
@@ -7,13 +7,28 @@ import dataclasses
 import numpy as np
 
 from . import framing
-from .codes import CCDM_SIZE, MCIDS_SIZE, codeset_matrix, hadamard, scrambler_sequence
+from .codes import (CCDM_SIZE, GOLAY_LENGTH, MCIDS_SIZE, SFD_PAIRS, SFD_SIGNS, codeset_matrix,
+                    golay_pair, hadamard, scrambler_sequence)
 from .mapping import CONSTELLATION_SCALE, HEADER_RATE, RATES, soft_demap
-from .tx import DATA_POSITIONS, MCIDS_PER_BLOCK, PILOT_POSITIONS, PILOT_VALUES
+from .tx import (DATA_POSITIONS, MCIDS_PER_BLOCK, PILOT_POSITIONS, PILOT_VALUES,
+                 PREAMBLE_AMPLITUDE)
 
 CHIPS_PER_MCIDS = MCIDS_SIZE * MCIDS_SIZE
 CHIP_STEP = 2
 CODESET_GAIN = 64
+
+# Channel estimate and fingers
+SEGMENT_SAMPLES = framing.PAIR_SAMPLES // 2
+ESTIMATE_BINS = 1024
+PEAK_BIN = 256
+ESTIMATE_PAIRS = 8
+FINGER_COUNT = 16
+CARRIER_PAIRS = 12
+
+# Pilot loop, per MCIDS block
+PHASE_GAIN = 0.25
+FREQUENCY_GAIN = 0.01
+AMPLITUDE_WEIGHT = 1.0 / 16.0
 
 
 @dataclasses.dataclass(frozen=True)
@@ -104,9 +119,50 @@ def symbol_noise_var(noise_var_v, rate):
     return noise_var_v / CODESET_GAIN * (4096.0 / (rate.gain * CONSTELLATION_SCALE)) ** 2
 
 
-def section_llr(samples, start, fingers, first_block, blocks, rate, chip_samples=1):
+class PilotTracker:
+    """Second-order pilot phase loop and pilot amplitude average.
+
+    Blocks must be passed in air order. Each MCIDS block updates the loop
+    with its own four pilots and is then corrected with the updated phase
+    and amplitude, so that the result is in DAC units again.
+    """
+
+    def __init__(self, phase_gain=PHASE_GAIN, frequency_gain=FREQUENCY_GAIN,
+                 amplitude_weight=AMPLITUDE_WEIGHT):
+        self.phase_gain = phase_gain
+        self.frequency_gain = frequency_gain
+        self.amplitude_weight = amplitude_weight
+        self.phase = 0.0
+        self.frequency = 0.0
+        self.amplitude = 1.0
+        self.blocks = 0
+
+    def correct(self, q):
+        pilots = np.array(PILOT_VALUES, dtype=np.float64)
+        flat = q.reshape(-1, MCIDS_SIZE)
+        out = np.empty_like(flat)
+        for index, block in enumerate(flat):
+            z = block[list(PILOT_POSITIONS)] @ pilots / (pilots @ pilots)
+            predicted = self.phase + self.frequency
+            error = float(np.angle(z * np.exp(-1j * predicted)))
+            self.frequency += self.frequency_gain * error
+            self.phase = predicted + self.phase_gain * error
+
+            # running mean at first, then a fixed weight
+            self.blocks += 1
+            weight = max(1.0 / self.blocks, self.amplitude_weight)
+            level = float((z * np.exp(-1j * self.phase)).real)
+            self.amplitude += weight * (level - self.amplitude)
+            out[index] = block * np.exp(-1j * self.phase) / max(self.amplitude, 1e-9)
+        return out.reshape(q.shape)
+
+
+def section_llr(samples, start, fingers, first_block, blocks, rate, chip_samples=1,
+                tracker=None):
     """LLRs (before descrambling) and symbol noise variance of a run of blocks."""
     q = despread(samples, start, fingers, first_block, blocks, chip_samples)
+    if tracker is not None:
+        q = tracker.correct(q)
     v, noise_var_v = remove_pilots(q)
     symbols = ccdm_inverse(v, rate)
     noise_var = symbol_noise_var(noise_var_v, rate)
@@ -120,17 +176,18 @@ def hard_bits(llr):
 # ------------------------------------------------------------------------------
 # Frame decoding
 # ------------------------------------------------------------------------------
-def receive(samples, start, fingers, chip_samples=1, known_header=None):
+def receive(samples, start, fingers, chip_samples=1, known_header=None, tracker=None):
     """Decode the header and payload sections of one frame.
 
     known_header, a (rate, mhr_len, payload_len) tuple, sizes the sections in
-    place of the decoded PHY header (for BER runs). The decoded header is
-    reported either way.
+    place of the decoded PHY header. The decoded header is reported either
+    way. A PilotTracker, when given, corrects every MCIDS block in air order.
     """
     fingers = list(fingers)
 
     # PHY header
-    header_llr, _ = section_llr(samples, start, fingers, 0, 1, HEADER_RATE, chip_samples)
+    header_llr, _ = section_llr(samples, start, fingers, 0, 1, HEADER_RATE, chip_samples,
+                                tracker)
     header_value = framing.bits_to_value(hard_bits(header_llr))
     rate, mhr_len, payload_len, valid = framing.parse_phy_header(header_value)
     result = RxResult(header_value=header_value, rate=rate, mhr_len=mhr_len,
@@ -143,7 +200,8 @@ def receive(samples, start, fingers, chip_samples=1, known_header=None):
 
     # MAC header and HCS
     n_header = framing.header_blocks(mhr_len)
-    llr, _ = section_llr(samples, start, fingers, 1, n_header - 1, HEADER_RATE, chip_samples)
+    llr, _ = section_llr(samples, start, fingers, 1, n_header - 1, HEADER_RATE, chip_samples,
+                         tracker)
     scrambler = scrambler_sequence(len(llr) + 8 * payload_len + framing.CRC32_BITS
                                    + RATES[rate].bits_per_block)
     llr = llr * (1.0 - 2.0 * scrambler[:len(llr)])
@@ -159,7 +217,7 @@ def receive(samples, start, fingers, chip_samples=1, known_header=None):
     payload_rate = RATES[rate]
     n_payload = framing.payload_blocks(payload_len, payload_rate.bits_per_block)
     llr, noise_var = section_llr(samples, start, fingers, n_header, n_payload, payload_rate,
-                                 chip_samples)
+                                 chip_samples, tracker)
     llr = llr * (1.0 - 2.0 * scrambler[offset:offset + len(llr)])
     bits = hard_bits(llr)
     payload = framing.bits_to_octets(bits[:8 * payload_len])
@@ -169,3 +227,130 @@ def receive(samples, start, fingers, chip_samples=1, known_header=None):
     result.payload_llr = llr
     result.noise_var = noise_var
     return result
+
+
+# ------------------------------------------------------------------------------
+# Acquisition and channel estimate
+# ------------------------------------------------------------------------------
+@dataclasses.dataclass
+class Acquisition:
+    samples: np.ndarray
+    peak: int
+    sfd_pair: int
+    sfd_reference: int
+    carrier_step: float
+    estimate_start: int
+    estimate: np.ndarray
+    fingers: list
+
+
+def golay_correlations(samples):
+    """C_a[n] and C_b[n], one sample per chip, at every sample offset n."""
+    samples = np.asarray(samples, dtype=np.complex128)
+    size = 1 << int(np.ceil(np.log2(len(samples) + 2 * GOLAY_LENGTH)))
+    spectrum = np.fft.fft(samples, size)
+    correlations = []
+    for code in golay_pair():
+        template = np.zeros(size)
+        template[:CHIP_STEP * GOLAY_LENGTH:CHIP_STEP] = code
+        correlation = np.fft.ifft(spectrum * np.conj(np.fft.fft(template)))
+        correlations.append(correlation[:len(samples)])
+    return correlations
+
+
+def _sfd_search(values):
+    """First SFD pair, from pair-to-pair products, so any carrier offset passes."""
+    steps = values[1:] * np.conj(values[:-1])
+    signs = (1,) + SFD_SIGNS
+    expected = np.array([1] * (ESTIMATE_PAIRS - 1)
+                        + [signs[j] * signs[j + 1] for j in range(SFD_PAIRS)])
+    first = ESTIMATE_PAIRS + 2
+    scores = [abs(expected @ steps[k - ESTIMATE_PAIRS:k + SFD_PAIRS - 1])
+              for k in range(first, len(values) - SFD_PAIRS + 1)]
+    if not scores:
+        return None
+    return first + int(np.argmax(scores))
+
+
+def _carrier_step(corr_a, corr_b, starts, sfd_pair, n_rep):
+    """Carrier phase step per sample from the preamble and SFD pairs.
+
+    The pair-to-pair phase step is refined by a straight-line fit of the
+    residual phases, which holds within half a cycle per pair.
+    """
+    first = max(0, sfd_pair - CARRIER_PAIRS)
+    pairs = np.arange(first, sfd_pair + SFD_PAIRS)
+    signs = np.array([1 if k < sfd_pair else SFD_SIGNS[k - sfd_pair] for k in pairs])
+    alternation = np.where((pairs - sfd_pair + n_rep) % 2 == 0, 1, -1)
+    values = signs * (corr_a[starts[pairs]] + alternation * corr_b[starts[pairs]
+                                                                   + SEGMENT_SAMPLES])
+    coarse = float(np.angle(np.sum(values[1:] * np.conj(values[:-1]))))
+    index = pairs - pairs[0]
+    residual = np.angle(values * np.exp(-1j * coarse * index))
+    residual = residual - residual[0]
+    residual = np.angle(np.exp(1j * residual))
+    weights = np.abs(values) ** 2
+    centred = index - np.average(index, weights=weights)
+    slope = float(np.sum(weights * centred * residual) / np.sum(weights * centred ** 2))
+    return (coarse + slope) / framing.PAIR_SAMPLES
+
+
+def acquire(samples, n_rep=framing.MIN_N_REP, finger_count=FINGER_COUNT):
+    """Pair timing, SFD, carrier offset, estimate and fingers of one frame.
+
+    The estimate is taken over ESTIMATE_PAIRS pairs that end one pair
+    before the SFD, so that both neighbours are positive preamble pairs.
+    Returns None when no SFD is found.
+    """
+    samples = np.asarray(samples, dtype=np.complex128)
+    pair = framing.PAIR_SAMPLES
+    usable = len(samples) - pair
+    pairs = usable // pair
+    if pairs < ESTIMATE_PAIRS + 2 + SFD_PAIRS:
+        return None
+
+    # Pair timing from the summed energy of both correlations
+    corr_a, corr_b = golay_correlations(samples)
+    energy = (np.abs(corr_a[:pairs * pair]) ** 2
+              + np.abs(corr_b[SEGMENT_SAMPLES:SEGMENT_SAMPLES + pairs * pair]) ** 2)
+    peak = int(np.argmax(energy.reshape(pairs, pair).sum(axis=0)))
+    starts = peak + pair * np.arange(pairs)
+    sfd_pair = _sfd_search(corr_a[starts])
+    if sfd_pair is None:
+        return None
+
+    # Carrier offset removed before the estimate
+    step = _carrier_step(corr_a, corr_b, starts, sfd_pair, n_rep)
+    samples = samples * np.exp(-1j * step * np.arange(len(samples)))
+    corr_a, corr_b = golay_correlations(samples)
+
+    # Estimate, peak at PEAK_BIN, in DAC units per chip
+    first = sfd_pair - ESTIMATE_PAIRS - 1
+    estimate = np.zeros(ESTIMATE_BINS, dtype=np.complex128)
+    for k in range(first, first + ESTIMATE_PAIRS):
+        base = starts[k] - PEAK_BIN
+        alternation = 1 if (k - sfd_pair + n_rep) % 2 == 0 else -1
+        estimate += (corr_a[base:base + ESTIMATE_BINS] + alternation
+                     * corr_b[base + SEGMENT_SAMPLES:base + SEGMENT_SAMPLES + ESTIMATE_BINS])
+    estimate /= ESTIMATE_PAIRS * 2 * GOLAY_LENGTH * PREAMBLE_AMPLITUDE
+
+    strongest = np.argsort(np.abs(estimate))[::-1][:finger_count]
+    fingers = [Finger(int(b) - PEAK_BIN, complex(estimate[b])) for b in sorted(strongest)]
+    return Acquisition(samples=samples, peak=peak, sfd_pair=sfd_pair,
+                       sfd_reference=int(starts[sfd_pair] + SFD_PAIRS * pair),
+                       carrier_step=step, estimate_start=int(starts[first] - PEAK_BIN),
+                       estimate=estimate, fingers=fingers)
+
+
+def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samples=1):
+    """Acquire and decode one frame from received samples.
+
+    Returns (RxResult, Acquisition), or (None, None) when no SFD is found.
+    """
+    acquisition = acquire(samples, n_rep)
+    if acquisition is None:
+        return None, None
+    result = receive(acquisition.samples, acquisition.sfd_reference, acquisition.fingers,
+                     chip_samples=chip_samples, known_header=known_header,
+                     tracker=PilotTracker())
+    return result, acquisition
