@@ -142,10 +142,13 @@ dropped whole. It leaves no packet and is counted in RX_COUNTS (5.9). Octets are
 word, MAC header first, and a full word is written only while the free
 words exceed the reserved words, this frame's own four included. The
 first word that does not fit cuts the packet. No later data word of the
-frame is written and the trailer carries CUT. A partial last word and the
+frame is written and the trailer carries CUT. A partial last word that
+finds only the reserve free does not fit either, so the frame is then cut
+after its full words. A partial last word and the
 trailer are written when the frame ends. A packet is sent only when it is
 whole, and the words of the packet being sent become free as they are
-read. A maximal frame (16 + 1,500 octets) takes 383 words with its
+read into the two-word output stage, so up to two of its words are free
+before any beat has been accepted. A maximal frame (16 + 1,500 octets) takes 383 words with its
 trailer. CRC_ERR is judged on the whole decoded payload, so a cut frame
 whose payload decoded correctly carries CUT alone.
 
@@ -569,7 +572,10 @@ included) in bits 7:0, header errors (rx_evt.hdr_err) in 15:8,
 false alarms (acq_evt.sfd_timeout) in 23:16 and dropped frames
 (rx_evt.dropped) in 31:24. A write clears the counters whose byte strobes
 are set. An event in the clock of the clearing write leaves that counter
-at one. RX_TS_LO and RX_TS_HI hold the last ts of the first-path unit.
+at one. A frame that is dropped for want of buffer space is still decoded,
+so if its header then fails it also counts as a header error (and sets
+IRQ_STATUS and ERROR as a header error does), although it leaves no
+packet. RX_TS_LO and RX_TS_HI hold the last ts of the first-path unit.
 
 5.10 Channel estimate readout
 -----------------------------

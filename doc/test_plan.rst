@@ -78,6 +78,18 @@ needs have already been captured. The carrier offset is a phase ramp at
 carrier ratio x 998.4 MHz x (ppm_tx - ppm_rx) 10^-6 with a random start
 phase. The sampling offset follows from the two clocks.
 
+The receive tests (dv/tb/tb_top_rx.svh) replace device A's DAC as the
+source of the channel into device B. The source relays A's DAC with a gain
+per frame, or plays frames from sample files. Frames that the device's own
+transmitter refuses to send (invalid header fields, a wrong HCS or CRC-32)
+are written by dv/scripts/gen_rx_fault_vectors.py from the reference
+model, together with the flags and data octets that the interface
+specification gives for them. The source logs the sample index at which
+every frame starts, and the expected RX timestamp follows from it through
+the channel's first tap and device B's clock. After the last whole frame of
+a group, these tests also read B's channel estimate and check it as
+section 6 describes.
+
 White Gaussian noise is added to each sample at the per-sample SNR given by
 +snr_db. The SNR is the preamble's power at the DAC (100, from chips of
 amplitude 10) over the complex noise power per sample.
@@ -121,6 +133,12 @@ TX generation                  Every TX status record carries the generation,
                                for its command.
 Bank read-back                 After each commit, STATUS.GEN and the ACT
                                registers match the bank model.
+Channel estimate               After every good frame on a channel that the
+                               test declares single-path, the receiver's
+                               estimate is valid, holds the bank's N_cir pairs
+                               in the main bank, and no bin outside the path's
+                               main lobe exceeds the bound of section 6. This
+                               check runs in the single-path tests only.
 Watchdog                       A run stops and fails after +max_cycles clocks
                                of device A (3,000,000 unless set).
 =============================  ================================================
@@ -190,6 +208,79 @@ top_rx_abort                 Abort of B in mid-payload closes its packet     Req
 top_rx_reset                 Reset of B in mid-frame, an APB access and a    Requirements, reset under        reset_in_rx_frame,
                              TX beat in its first clock after reset, no      traffic                          access_after_rx_reset
                              packet for the cut frame, then a good frame
+top_rx_back_to_back          Two frames from A into B in continuous mode at  Design review, finding 10,       rx_back_to_back_earliest,
+                             rates 2 and 4, the second 20 dB stronger and    requirement 5, AGC               rx_agc_step_rate_2,
+                             started by a TX_START one clock after the                                        rx_agc_step_rate_4
+                             earliest access clock that A accepts. B clips,
+                             its gain word falls by 17 to 23, and both
+                             packets are whole with their own generation
+                             (a commit requested during the first frame)
+                             and a timestamp within half a sample of the
+                             SFD reference's arrival
+top_rx_back_to_back_window   The same with the second frame starting 512     Design review, finding 10        rx_back_to_back_in_window,
+                             samples after the first one's last, inside                                       rx_agc_step_rate_2,
+                             the estimate window                                                              rx_agc_step_rate_4
+top_rx_back_to_back_edge     The same at rates 3 and 5 with 16-pair          Design review, finding 10        rx_back_to_back_in_window,
+                             preambles, the second frame starting 1,000                                       rx_agc_step_rate_3,
+                             samples after the first one's last, so that                                      rx_agc_step_rate_5
+                             it reaches B about when B listens again
+top_rx_back_to_back_short    The same as top_rx_back_to_back with 16-pair    Invariant, whole or flagged      rx_back_to_back_earliest,
+                             preambles. The second frame gives one packet                                     rx_agc_step_rate_2,
+                             if B found its SFD, whole or flagged                                             rx_agc_step_rate_4
+top_rx_errors                Frames with rate code 6 and 7, MAC headers of   Interface specification 4 and    rx_error_header_invalid,
+                             20 and 31 octets and payload lengths of 1,501   5.9, requirement 1, HCS and      rx_error_hcs, rx_error_crc,
+                             and 16,383 (each with a good HCS), a wrong HCS  CRC-32                           rx_good_after_errors,
+                             and a wrong CRC-32 played into B. Trailer-only                                   rx_error_chain
+                             packets flagged HDR_INVALID or HCS_ERR, the
+                             whole payload with CRC_ERR, the header's
+                             fields in the trailer, RX_COUNTS and
+                             IRQ_STATUS after each, then a good frame
+                             whole. Four of the frames are then played
+                             again with no gap between them
+top_rx_backpressure          RX TREADY held low over four frames. The first  Design review, finding 2,        rx_cut, rx_dropped
+                             is whole, the second cut at the word that the   interface specification 4
+                             buffer rules of interface specification
+                             section 4 predict, with CUT, the other two
+                             dropped and counted, with ERROR.RX_CUT and
+                             RX_DROPPED. After release the held packets
+                             leave in order and a last frame is whole
+top_rx_backpressure_edge     The same with three frames whole, leaving six   Design review, finding 2         rx_cut, rx_dropped
+                             words free, the fourth cut to the words left
+                             after its trailer and the fifth dropped
+top_rx_backpressure_count    The same with ten short frames: one being       Interface specification 4        rx_dropped
+                             sent, eight waiting behind it and the tenth
+                             dropped by the packet limit although words
+                             are free
+top_rx_backpressure_random   TREADY high with probability 0.002 over four    Design review, finding 2         none
+                             1,500-octet frames. Packets in order, each
+                             whole or a cut prefix of the sent octets, and
+                             packets plus drops equal to the frames
+top_rx_partial_word          RX TREADY held low. A 1,504-octet packet        Interface specification 4        rx_dropped
+                             leaves 134 words free, and the second frame's
+                             partial last word leaves exactly the four-word
+                             reserve free. That packet is whole with TKEEP
+                             0x3 on its last data beat, and the third frame
+                             is dropped
+top_rx_partial_word_below    The same with the second frame one word         Interface specification 4        rx_dropped
+                             shorter, whole with TKEEP 0x7
+top_rx_partial_word_above    The same with the second frame one word         Interface specification 4        rx_cut, rx_dropped
+                             longer. Its full words leave only the reserve
+                             free, so its partial word does not fit and the
+                             packet is cut after 130 words with CUT and
+                             TKEEP 0xF
+top_rx_drop_header           RX TREADY held low until a whole and a cut      Interface specification 4 and    rx_drop_header_error,
+                             frame leave no room for a trailer, then frames  5.9                              rx_cut, rx_good_after_drop
+                             with rate code 7, a payload field of 1,501 and
+                             a wrong HCS. Each leaves no packet, adds one
+                             dropped frame and one header error but no
+                             delivered frame to RX_COUNTS, sets
+                             ERROR.RX_DROPPED and IRQ_STATUS.RX_HDR_ERR
+                             but not RX_DONE, and B listens again. After
+                             release the held packets leave as predicted
+                             and the next frame is whole
+top_rx_drop_header_count     The same with nine short frames filling the     Interface specification 4 and    rx_drop_header_error,
+                             packet queue instead of the words, then rate    5.9                              rx_good_after_drop
+                             code 6 and a wrong HCS
 top_commit_timed             A timed commit while idle applies at its time   Requirement 4, timed commit      commit_timed_idle,
                              (COMMIT interrupt within 6 clocks, never                                         commit_timed_in_frame
                              early), and one due in mid-frame waits for
@@ -231,6 +322,11 @@ The following items are not yet checked in this list.
   only that the trailer's generation was in force at some time during the
   frame.
 
+In top_rx_errors, B acquires once on the rest of the frame with a 20-octet
+MAC header, whose eight further header blocks are still on air after
+HDR_INVALID, and counts a false alarm. The interface specification allows
+this, and the next frame is received whole.
+
 Listen time-outs, turnaround, commits racing acquisition and SFD detection,
 aborts in every state and the reconfiguration target are run by the
 sequencing testbench (dv/tb/tb_ctrl.sv, list dv/tests/ctrl.yaml). The
@@ -243,7 +339,8 @@ clock is run by dv/integ/tb_integ.sv (list dv/tests/integ.yaml).
 
 The sequencing testbench (dv/tb/tb_ctrl.sv) holds two devices and the
 models of section 1, and adds checkers for every packet whole or flagged,
-ports closed in reset and the TX status record against its command. A
+the generation of every packet against the commits applied during its
+frame, ports closed in reset and the TX status record against its command. A
 commit flips the antenna port, so the clock in which a commit applies is
 seen on o_ant_sel. Acquisition and SFD detection are seen on o_irq with one
 interrupt cause enabled. Its tests are given in the following table.
@@ -276,6 +373,10 @@ ctrl_reset            reset in mid-frame and with a held packet, and an         
 ctrl_reconfig_short   ranging rounds with a random commit before every frame    reconfiguration
                       and all four invariants, a short form of                  target
                       make target-reconfig
+ctrl_cir_readout      the estimate read whole at N_cir 2, 8 and 64 with N_rep   estimate readout,
+                      at N_cir + 8, then frames with the receiver armed late    single-path
+                      so that an early SFD leaves only the group bank, and      estimate
+                      the register rules of the readout (section 6.4)
 ====================  ========================================================  ====================
 
 The REARM state lasts one clock and cannot be reached from the register
@@ -283,3 +384,187 @@ port, so no command is tested in it. The end of a receive frame is not
 visible at the ports, so a commit waiting on a receive frame is checked to
 apply within 1,341 clocks after the frame's last sample arrives, a margin
 chosen by the testbench.
+
+6 Channel estimate checks
+=========================
+
+6.1 Sidelobe bound
+------------------
+
+For a single path the estimate holds the path's pulse in a few bins and,
+by the complementary property of the Golay pair, nothing elsewhere but the
+correlation of the sample errors with the code (interface specification,
+section 5.10). The checker (class mub_tb_cir in dv/tb/mub_tb_pkg.sv) bounds
+each rail of every bin outside the main lobe by
+
+.. code-block:: text
+
+   B   = sqrt(B_q^2 + B_n^2)
+   B_q = 6 x e_max x sqrt(1024) x N
+   B_n = 6 x sigma_n x g x sqrt(1024 N)
+
+where N is CIR_INFO.PAIRS. Every pair adds 512 samples of a and 512 of b
+to a bin, one per chip, each with weight +1 or -1, so a pair sums 1,024
+sample errors. The factor 6 leaves about 2 x 10^-9 of a Gaussian value
+over the bound per rail, under 10^-5 per estimate of 2,048 rail values.
+
+The quantization term takes every sample at its largest error. The front
+end delivers four units per ADC step (front-end unit description, section
+2). Rounding in the ADC leaves up to half a step on each rail, which the
+NCO rotation can move onto one rail as up to 4 / sqrt(2) units, and the
+front end's own rounding adds half a unit, so e_max is 3.33 units. On a
+noiseless channel these errors are a fixed function of the neighbouring
+chips and repeat in every pair, so they are summed over pairs in
+amplitude, and only their correlation with the code is taken as that of a
+random sequence.
+
+The noise term follows from the set SNR. The channel adds noise of
+sigma_n = sqrt(100 / 10^(SNR/10) / 2) DAC steps per rail, and the noise of
+separate pairs adds in power. The gain g from a DAC step to an estimate
+unit is taken from the peak itself, g = P / (10 x 1024 x N x h_min)
+with P the magnitude of the peak bin, so the amplifier setting need not be
+known. h_min is the smallest peak sample of one chip (two held samples
+through the channel's pulse) over every sub-sample delay. The checker
+computes it from the channel model at run time (0.825). The checker takes
+sigma_n from the channel model, so a run that sets the noise against
+another reference (tb_targets uses the received preamble power, about 70)
+gets its own bound. Runs with the channel's noise off have B_n = 0.
+
+The following table gives the bound for the settings that the tests use,
+relative to the peak of a single path. The peak is about 387,000 units at
+N_cir 8 with the amplifier as the AGC sets it (top_loopback).
+
+==============  ==========  ==========  ============================
+Setting         B_q         B_n / peak  B / peak at N_cir 8
+==============  ==========  ==========  ============================
+no noise        639 N       0           -37.6 dB
+40 dB SNR       639 N       -64.9 dB    -37.6 dB
+20 dB SNR       639 N       -44.9 dB    -37.0 dB
+10 dB SNR       639 N       -34.9 dB    -33.0 dB
+-15 dB SNR      639 N       -9.9 dB     -9.9 dB
+==============  ==========  ==========  ============================
+
+The peak must also stand clear of the bound by a factor of two, so an
+estimate without a path cannot pass.
+
+6.2 Main lobe
+-------------
+
+The channel's pulse table spans 3 samples before a held sample to 4 after
+it, and a chip is two held samples. A chip's response therefore covers
+bins from 3 before to 4 after the chip's first sample, and the peak bin is
+one of its two plateau bins, so every bin of the path lies within 4 of the
+peak. One bin more is allowed on each side for the sampling drift between
+two bin-offset steps, so the main lobe is PEAK_BIN - 5 to PEAK_BIN + 5.
+
+6.3 Readout
+-----------
+
+The checker reads CIR_INFO, then walks the bins with one write of
+CIR_CTRL and CIR_RE, CIR_IM pairs, and reads CIR_INFO again, which must be
+unchanged. A read of one bin takes about 10 clocks, so a whole estimate
+takes about 10,000 clocks. The first estimate of every run is read whole
+from a random start bin (+cir_full=N raises the count). Later estimates
+are read over the 49 bins around the peak and at 48 random bins beyond
+them. Besides the sidelobe bound the checker requires that VALID is set,
+GROUP is clear and PAIRS equals the bank's N_cir, that every CIR_RE read
+completes within 8 wait states and every CIR_IM read with none, that the
+rails are sign-extended from 24 bits, that CIR_CTRL shows the bin after
+the last one read, that PEAK_BIN holds at least 0.85 of the largest
+magnitude read, and that a single path peaks within 4 bins of bin 256.
++cir_dump=FILE appends every bin read to a file for offline analysis.
+
+The estimate is checked in these tests: top_loopback, top_loopback_rates,
+top_loopback_rates_single and top_rx_reset (tb_top, with +taps=1 and no
+profile), every frame delivered whole through deliver() in tb_ctrl, whose
+channel is always a single path, and targets_ts_short (tb_targets,
+profile single). The receive tests of dv/tb/tb_top_rx.svh call the same
+check. dv/integ/tb_integ.sv has its own copy of the check (task
+check_estimate), which reads frame 0 whole and later frames around the
+peak and at every sixteenth bin, with h_min = 1 because its channel
+interpolates linearly. The multipath and first-path tests do not run it.
+
+6.4 Readout test
+----------------
+
+ctrl_cir_readout runs at 40 dB SNR, where the quantization term dominates.
+Before any frame it checks that CIR_INFO reads zero, that CIR_RE gives
+PSLVERR with zero data and no wait state, that CIR_CTRL keeps 10 bits, that
+CIR_IM returns the zero capture and steps BIN from 1,023 to 0, and that
+writes to CIR_INFO, CIR_RE and CIR_IM are refused. After the first frame
+it checks that two CIR_RE reads return the same bin, that two CIR_IM
+reads return the same capture and advance BIN twice, that the values match
+the whole read made before, and that a walk from bin 1,021 wraps to bin 2.
+
+For each of N_cir 2, 8 and 64 it then sends frames of N_rep 16 with the
+receiver armed later each time, until the SFD stops the estimate before
+the first group is folded. Meanwhile CIR_INFO is polled every few clocks.
+VALID must hold through the acquisition clock (seen on o_irq), be clear
+from the next poll until the new estimate is read out with PEAK_BIN,
+PAIRS and GROUP unchanged, and CIR_RE must give PSLVERR while it is
+clear. A frame whose main bank stays empty must show GROUP with 1 or 2
+pairs and the TS_INVALID flag. Its bins are read whole, and PEAK_BIN and
+the path above twice the bound are checked. The sidelobe bound is not
+applied to the group bank, because the cross terms of an unfolded group
+do not cancel. The test passes in the simulator on seeds 1 and 2 and under
+Verilator 5.052 on seed 1.
+
+6.5 Planted test bugs
+---------------------
+
+The checker was shown to fail with deliberate test bugs, applied to copies
+of tb_top.sv and tb_ctrl.sv in the build folder and run by hand. These are
+deliberate test bugs and are not part of any test list. Each copy adds a
+second tap 300 ns after the path while the test still declares the channel
+single-path. The runs are given in the following table.
+
+===========  ===================  ======  ======  =================================================
+Copy         Test, seed           SNR     Echo    Result
+===========  ===================  ======  ======  =================================================
+tb_top.sv    top_loopback, 1      10 dB   -20 dB  Flagged: 29,473 at bin 557, 300 from the peak,
+                                                  against the bound of 8,627
+tb_top.sv    top_loopback, 1      10 dB   -30 dB  Flagged: 9,561 at bin 557 against 8,629, about
+                                                  the smallest echo that this SNR lets the check see
+tb_ctrl.sv   ctrl_cir_readout, 1  40 dB   -30 dB  Flagged at N_cir 2, 8 and 64: 4,232 against 1,283,
+                                                  13,672 against 5,117 and 116,293 against 40,905
+===========  ===================  ======  ======  =================================================
+
+A planted fault in a copy of the RTL (a wrong Golay chip in the
+transmitter) was not run.
+
+6.6 Results
+-----------
+
+The largest bin outside the main lobe against the bound is given in the
+following table for the runs of ``make test-sim TESTS="top_loopback
+top_loopback_rates top_loopback_rates_single top_rx_reset ctrl_cir_readout
+targets_ts_short"``, with every test passing. A whole read covers 1,013
+bins outside the main lobe, a partial read 86.
+
+=============================  ======  ===  =====================  ========================  =================
+Run                            SNR     N    Peak                   Worst / bound             Read
+=============================  ======  ===  =====================  ========================  =================
+ctrl_cir_readout s1            40 dB   2    99,475                 465 / 1,283               whole
+ctrl_cir_readout s1            40 dB   8    394,791                1,272 / 5,117             whole
+ctrl_cir_readout s1            40 dB   64   3,150,222              6,704 / 40,905            whole
+ctrl_cir_readout s2            40 dB   2    98,164                 295 / 1,283               whole
+ctrl_cir_readout s2            40 dB   8    392,357                804 / 5,117               whole
+ctrl_cir_readout s2            40 dB   64   3,138,876              4,959 / 40,905            whole
+top_loopback s1                10 dB   8    387,028                3,408 / 8,629             whole
+top_loopback_rates s1          10 dB   8    345,642 to 367,768     2,726 to 4,852 / 8,042    1 whole, 5 partial
+                                                                   to 8,353
+top_loopback_rates_single s1   20 dB   8    366,871 to 410,666     1,101 to 1,757 / 5,521    1 whole, 5 partial
+                                                                   to 5,619
+top_rx_reset s1, s2            10 dB   8    353,758 to 357,706     4,017 to 4,054 / 8,155    whole
+                                                                   to 8,210
+targets_ts_short s1, s2        -15 dB  8    64,735 to 77,925       7,418 to 9,460 / 18,049   1 whole, 3 partial
+                                                                   to 21,481
+=============================  ======  ===  =====================  ========================  =================
+
+In one run of ``make test-sim TESTS="top ctrl"`` (75 runs, all passing)
+106 estimates were checked. The largest bin outside the main lobe reached
+0.58 of the bound (top_loopback_rates, the frame at rate code 0).
+
+In ctrl_cir_readout every late-armed frame that left only the group bank
+held one pair, at N_cir 2, 8 and 64 and on both seeds. A group bank of two
+pairs was not reached.

@@ -4,4 +4,6 @@
 mub_tb_regs_pkg.sv
 mub_tb_dev_if.sv
 mub_tb_pkg.sv
+mub_tb_rx_pkg.sv
++incdir+.
 tb_top.sv

@@ -904,6 +904,7 @@ module tb_top;
     wait_rx_packet(20000, pkt);
     if (pkt == null) fail("no packet from B after its reset");
     else if (pkt.flags() != 0) fail($sformatf("packet after B's reset has flags %h", pkt.flags()));
+    else check_estimate(apb[1], channel[1], "frame after B's reset", mac[1].active.n_cir);
   endtask
 
   // Timed commits: one while idle applies when its time is reached, and one
@@ -1061,6 +1062,9 @@ module tb_top;
       if (crc32(payload) != vec.crc)
         fail($sformatf("loopback %s: CRC-32 of the sent payload %h, model %h", names[i],
                        crc32(payload), vec.crc));
+      if (taps <= 1 && profile == "")
+        check_estimate(apb[1], channel[1], $sformatf("loopback %s", names[i]),
+                       mac[1].active.n_cir);
     end
   endtask
 
@@ -1164,6 +1168,8 @@ module tb_top;
       fail("amplifier settling");
   endtask
 
+  `include "tb_top_rx.svh"
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -1212,6 +1218,10 @@ module tb_top;
       "commit_timed":      test_commit_timed();
       "rx_abort":          test_rx_abort();
       "rx_reset":          test_rx_reset();
+      "rx_back_to_back":   test_rx_back_to_back();
+      "rx_errors":         test_rx_errors();
+      "rx_backpressure":   test_rx_backpressure();
+      "rx_drop_header":    test_rx_drop_header();
       default:             fail($sformatf("unknown test '%s'", test_name));
     endcase
 
@@ -1222,6 +1232,7 @@ module tb_top;
     if (mon[0].frames.size() != 0)
       fail($sformatf("%0d unexpected frames at the DAC of A", mon[0].frames.size()));
     report_cover();
+    report_estimates();
     check_cover(cover_list);
     if (error_count == 0) begin
       $display("TEST PASSED");

@@ -1,0 +1,827 @@
+// =============================================================================
+// tb_top_rx.svh : top-level receive tests of device B
+// =============================================================================
+
+  import mub_tb_rx_pkg::*;
+
+  // ===========================================================================
+  // Receive-test helpers
+  // ===========================================================================
+  mub_tb_rx_source    rx_source;
+  mub_tb_rx_clock_map rx_map;
+
+  // Device A's side of the channel to B comes from the test's own source.
+  task automatic rx_take_channel();
+    rx_source = new("A to B", dev_a);
+    fork
+      rx_source.run_source();
+    join_none
+    @(posedge dev_a.clk);
+    channel[1].source = rx_source;
+    rx_map = new(dev_b);
+    rx_map.capture();
+  endtask
+
+  task automatic rx_listen(int n_rep);
+    mac[1].shadow.rx_continuous = 1'b1;
+    mac[1].shadow.n_cir         = 8;
+    configure(1, 3, 0, n_rep);
+    mac[1].rx_start();
+    apb[1].write(REG_RX_COUNTS, 32'hFFFF_FFFF);
+    apb[1].write(REG_IRQ_STATUS, 32'h0000_03FF);
+    apb[1].write(REG_ERROR, 32'h0000_000F);
+  endtask
+
+  function automatic real rx_first_path_ns();
+    real first;
+    first = channel[1].tap_delay[0];
+    foreach (channel[1].tap_delay[t])
+      if (channel[1].tap_delay[t] < first) first = channel[1].tap_delay[t];
+    return first;
+  endfunction
+
+  // The trailer's timestamp is the arrival of the first path's SFD reference
+  // at B's ADC. Half a sample of slack leaves room for the estimator, as the
+  // accuracy targets are measured elsewhere.
+  function automatic void rx_check_timestamp(string label, mub_tb_rx_pkt pkt, longint start,
+                                             int sfd_offset);
+    logic [39:0] expected;
+    longint      error;
+    expected = rx_map.time_at(arrival_ns(dev_a, start + sfd_offset, rx_first_path_ns()));
+    error    = time_diff(pkt.timestamp(), expected);
+    note($sformatf("%s: RX timestamp %h, %0d units from the SFD reference's arrival", label,
+                   pkt.timestamp(), error));
+    if (error > 32 || error < -32)
+      fail($sformatf("%s: RX timestamp %h, SFD reference arrived at %h (%0d units apart)", label,
+                     pkt.timestamp(), expected, error));
+  endfunction
+
+  task automatic rx_wait_packets(int count, int limit);
+    int clocks;
+    clocks = 0;
+    while (rx_done_b.size() < count && clocks < limit) begin
+      @(posedge dev_b.clk);
+      clocks++;
+    end
+  endtask
+
+  // Header fields, data octets and generation of a packet of a whole frame.
+  function automatic void rx_check_whole(string label, mub_tb_rx_pkt pkt, mub_tb_tx_vec vec,
+                                         int generation, logic [15:0] flags);
+    if (pkt.flags() != flags)
+      fail($sformatf("%s: flags %h, expected %h", label, pkt.flags(), flags));
+    if (pkt.rate() != vec.rate || pkt.mhr_len() != vec.mhr_len
+        || pkt.payload_len() != vec.payload_len)
+      fail($sformatf("%s: trailer rate %0d, MAC header %0d, payload %0d, sent %0d, %0d, %0d",
+                     label, pkt.rate(), pkt.mhr_len(), pkt.payload_len(), vec.rate, vec.mhr_len,
+                     vec.payload_len));
+    if (pkt.octets.size() != vec.octets.size())
+      fail($sformatf("%s: %0d data octets, sent %0d", label, pkt.octets.size(),
+                     vec.octets.size()));
+    else if (pkt.octets != vec.octets) fail($sformatf("%s: data octets differ", label));
+    if (pkt.generation() != generation)
+      fail($sformatf("%s: generation %0d, expected %0d", label, pkt.generation(), generation));
+    if (pkt.antenna() != mac[1].active.antenna)
+      fail($sformatf("%s: antenna %0d in the trailer", label, pkt.antenna()));
+  endfunction
+
+  // Counters of RX_COUNTS, each compared with its expected value.
+  task automatic rx_check_counts(string label, int delivered, int header_errors, int dropped);
+    logic [31:0] counts;
+    apb[1].read(REG_RX_COUNTS, counts);
+    if (count_field(counts, COUNT_DELIVERED) != delivered
+        || count_field(counts, COUNT_HDR_ERR) != header_errors
+        || count_field(counts, COUNT_DROPPED) != dropped)
+      fail($sformatf("%s: RX_COUNTS %h, expected delivered %0d, header errors %0d, dropped %0d",
+                     label, counts, delivered, header_errors, dropped));
+    if (count_field(counts, COUNT_FALSE) != 0)
+      note($sformatf("%s: %0d false alarms", label, count_field(counts, COUNT_FALSE)));
+  endtask
+
+  function automatic bit rx_same_prefix(byte unsigned a[$], byte unsigned b[$], int count);
+    if (a.size() < count || b.size() < count) return 0;
+    for (int i = 0; i < count; i++) if (a[i] != b[i]) return 0;
+    return 1;
+  endfunction
+
+  task automatic rx_wait_listen(string label);
+    logic [31:0] status;
+    int          polls;
+    polls = 0;
+    do begin
+      apb[1].read(REG_STATUS, status);
+      polls++;
+      if (status[2:0] != STATE_LISTEN) repeat (100) @(posedge dev_b.clk);
+    end while (status[2:0] != STATE_LISTEN && polls < 400);
+    if (status[2:0] != STATE_LISTEN)
+      fail($sformatf("%s: B in state %0d, not listening", label, status[2:0]));
+    else if (polls > 1) note($sformatf("%s: B listening again after %0d polls", label, polls));
+  endtask
+
+  task automatic rx_wait_source_sample(longint index);
+    while (rx_source.samples_seen <= index) @(posedge dev_a.clk);
+  endtask
+
+  // ===========================================================================
+  // Receive buffer prediction
+  // ===========================================================================
+  // One frame's outcome under held TREADY. The reservation needs four free
+  // words and room in the queue, and data words then fit while more than the
+  // reserve is free. A partial last word that finds only the reserve free
+  // does not fit either, so such a frame is cut after its full words.
+  typedef struct {
+    bit packet;
+    bit cut;
+    int words;
+  } rx_outcome_t;
+
+  function automatic rx_outcome_t rx_reserve(int octets, inout int free_words, inout int held);
+    rx_outcome_t outcome;
+    int          room;
+    int          total;
+    outcome = '{packet: 1'b0, cut: 1'b0, words: 0};
+    if (free_words < TRAILER_WORDS || held > WAITING_PACKETS) return outcome;
+    room           = free_words - TRAILER_WORDS;
+    total          = (octets + 3) / 4;
+    outcome.packet = 1'b1;
+    outcome.cut    = total > room;
+    outcome.words  = outcome.cut ? room : total;
+    free_words -= outcome.words + TRAILER_WORDS;
+    if (held == 0) free_words += OUTPUT_WORDS;
+    held++;
+    return outcome;
+  endfunction
+
+  function automatic logic [3:0] rx_keep_of(int octets);
+    if (octets == 0) return 4'h0;
+    if (octets % 4 == 0) return 4'hF;
+    return 4'((1 << (octets % 4)) - 1);
+  endfunction
+
+  // TKEEP of the last data beat of every packet of B, 0 for a trailer alone
+  logic [3:0] rx_last_keep[$];
+
+  task automatic rx_keep_watch();
+    logic [3:0] keeps[$];
+    forever begin
+      @(posedge dev_b.clk);
+      if (dev_b.rst_n !== 1'b1) keeps.delete();
+      else if (dev_b.rx_tvalid === 1'b1 && dev_b.rx_tready === 1'b1) begin
+        keeps.push_back(dev_b.rx_tkeep);
+        if (dev_b.rx_tlast === 1'b1) begin
+          rx_last_keep.push_back(keeps.size() > TRAILER_WORDS ?
+                                 keeps[keeps.size()-TRAILER_WORDS-1] : 4'h0);
+          keeps.delete();
+        end
+      end
+    end
+  endtask
+
+  function automatic void rx_check_last_keep(string label, logic [3:0] expected);
+    logic [3:0] keep;
+    if (rx_last_keep.size() == 0) begin
+      fail($sformatf("%s: no TKEEP record for the packet", label));
+      return;
+    end
+    keep = rx_last_keep.pop_front();
+    if (keep !== expected)
+      fail($sformatf("%s: last data beat TKEEP %h, expected %h", label, keep, expected));
+  endfunction
+
+  // ===========================================================================
+  // Back-to-back frames with a 20 dB step
+  // ===========================================================================
+  // Device A sends each pair of vectors as two frames, the second relayed
+  // level_db stronger. It starts at the first access clock that the ports
+  // let a MAC reach after the first frame (gap_samples below zero), or by a
+  // delayed start gap_samples after the first frame's last sample. B listens
+  // in continuous mode, and a commit requested during the first frame gives
+  // the second frame the next generation. A preamble of N_cir + 8 pairs may
+  // lose too much to the first frame's estimate window, so with strict
+  // cleared the second frame need only follow the whole-or-flagged rule.
+  task automatic test_rx_back_to_back();
+    string names[$];
+    int    gap;
+    real   level_db;
+    int    n_rep;
+    bit    strict;
+    vec_names(names);
+    if (names.size() % 2 != 0) fail("back-to-back test needs vectors in pairs");
+    if (!$value$plusargs("strict=%d", strict)) strict = 1'b1;
+    if (!$value$plusargs("gap_samples=%d", gap)) gap = -1;
+    if (!$value$plusargs("level_db=%f", level_db)) level_db = 20.0;
+    rx_take_channel();
+    rx_source.relay_on = 1'b1;
+    n_rep = 16;
+    foreach (names[i]) begin
+      mub_tb_tx_vec vec;
+      vec = load_vec(names[i]);
+      if (vec.n_rep > n_rep) n_rep = vec.n_rep;
+    end
+    rx_listen(n_rep);
+
+    for (int p = 0; p + 1 < names.size(); p += 2) begin
+      mub_tb_tx_vec    vec[2];
+      mub_tb_dac_frame frame[2];
+      mub_tb_rx_pkt    pkt[2];
+      longint          start[2];
+      logic [39:0]     first_start;
+      logic [39:0]     when;
+      logic [31:0]     status;
+      int              gain[2];
+      int              clips;
+      int              generation[2];
+      int              first_log;
+      int              packets;
+      logic [31:0]     irq_status;
+      string           label;
+      vec[0] = load_vec(names[p]);
+      vec[1] = load_vec(names[p+1]);
+      label  = $sformatf("pair %s, %s", names[p], names[p+1]);
+      if (vec[0].rate != vec[1].rate || vec[0].mhr_len != vec[1].mhr_len
+          || vec[0].n_rep != vec[1].n_rep)
+        fail($sformatf("%s: both frames of a pair need one frame setting", label));
+      note($sformatf("%s: rate %0d, gap %0d samples, second frame %.1f dB stronger", label,
+                     vec[0].rate, gap, level_db));
+
+      // both packets buffered in A, levels for the relay
+      configure(0, vec[0].rate, vec[0].mhr_len, vec[0].n_rep);
+      src[0].send_vec(vec[0]);
+      src[0].send_vec(vec[1]);
+      rx_source.relay_levels.delete();
+      rx_source.relay_levels.push_back(1.0);
+      rx_source.relay_levels.push_back($pow(10.0, level_db / 20.0));
+      first_log     = rx_source.starts.size();
+      generation[0] = mac[1].generation;
+      apb[1].write(REG_RX_COUNTS, 32'hFFFF_FFFF);
+
+      // first frame, and a commit on B while it is received
+      mac[0].tx_start(vec[0].mhr_len + vec[0].payload_len);
+      while (mon[0].current == null) @(posedge dev_a.clk);
+      first_start = mon[0].current.start_time;
+      while (rx_source.starts.size() <= first_log) @(posedge dev_a.clk);
+      start[0] = rx_source.starts[first_log];
+      rx_wait_source_sample(start[0] + vec[0].sfd_offset + 100);
+      gain[0] = int'(dev_b.gain);
+      mac[1].shadow.rate = (mac[1].shadow.rate + 1) % 6;
+      mac[1].write_shadow();
+      mac[1].commit(1'b0);
+      generation[1] = mac[1].generation;
+      apb[1].read(REG_STATUS, status);
+      if (status[2:0] != STATE_RX_FRAME || !status[STATUS_PENDING])
+        fail($sformatf("%s: B state %0d, pending %0b after its SFD, expected a frame in progress",
+                       label, status[2:0], status[STATUS_PENDING]));
+
+      // the first frame's SFD is found within a pair of its reference
+      rx_wait_source_sample(start[0] + vec[0].sfd_offset + 2048);
+      apb[1].read(REG_IRQ_STATUS, irq_status);
+      apb[1].write(REG_IRQ_STATUS, 32'h0000_03FF);
+      if (!irq_status[IRQ_RX_SFD]) fail($sformatf("%s: B found no SFD in the first frame", label));
+
+      // second frame as soon as A's transmit frame has ended
+      apb[0].idle_max = 0;
+      while (dev_a.rf_tx_en !== 1'b0) @(negedge dev_a.clk);
+      if (gap < 0) begin
+        mac[0].tx_start(vec[1].mhr_len + vec[1].payload_len);
+      end else begin
+        when = first_start + 40'(64 * (longint'(vec[0].samples) + gap + vec[1].sfd_offset));
+        mac[0].tx_start_at(when, vec[1].mhr_len + vec[1].payload_len);
+      end
+      apb[0].idle_max = 3;
+      while (rx_source.starts.size() <= first_log + 1) @(posedge dev_a.clk);
+      start[1] = rx_source.starts[first_log+1];
+      note($sformatf("%s: second frame starts %0d samples after the first one's last", label,
+                     start[1] - start[0] - vec[0].samples));
+      clips = front[1].clip_count;
+      rx_wait_source_sample(start[1] + vec[1].sfd_offset + 100);
+      clips   = front[1].clip_count - clips;
+      gain[1] = int'(dev_b.gain);
+
+      // both frames at A's DAC and their status
+      for (int f = 0; f < 2; f++) begin
+        mon[0].wait_frame(frame_clocks(vec[f]), frame[f]);
+        void'(compare_dac("A", frame[f], vec[f]));
+      end
+      mac[0].check_tx_status(frame[0], vec[0].sfd_offset);
+      mac[0].check_tx_status(frame[1], vec[1].sfd_offset);
+      if (gap >= 0 && frame[1] != null && frame[1].sample_time(vec[1].sfd_offset) !== when)
+        fail($sformatf("%s: second SFD reference at %h, programmed %h", label,
+                       frame[1].sample_time(vec[1].sfd_offset), when));
+
+      // the AGC follows the step
+      note($sformatf("%s: gain word %0d then %0d, %0d clipped ADC samples", label, gain[0],
+                     gain[1], clips));
+      if (clips == 0) fail($sformatf("%s: no clipping on the stronger frame", label));
+      if (real'(gain[0] - gain[1]) < level_db - 3.0 || real'(gain[0] - gain[1]) > level_db + 3.0)
+        fail($sformatf("%s: gain word stepped from %0d to %0d for a %.1f dB step", label,
+                       gain[0], gain[1], level_db));
+
+      // One packet per frame that found its SFD, each with its own generation
+      // and timestamp. Without strict, a second frame that lost too much of
+      // its preamble may be missed or flagged.
+      rx_wait_packets(2, 20000);
+      repeat (2000) @(posedge dev_b.clk);
+      apb[1].read(REG_IRQ_STATUS, irq_status);
+      packets = irq_status[IRQ_RX_SFD] ? 2 : 1;
+      if (strict && packets != 2) fail($sformatf("%s: B found no SFD in the second frame", label));
+      if (rx_done_b.size() != packets) begin
+        fail($sformatf("%s: %0d packets from B, expected %0d", label, rx_done_b.size(),
+                       packets));
+        rx_done_b.delete();
+        continue;
+      end
+      for (int f = 0; f < packets; f++) begin
+        string frame_label;
+        frame_label = $sformatf("%s, frame %0d", label, f + 1);
+        pkt[f]      = rx_done_b.pop_front();
+        if (strict || f == 0 || pkt[f].flags() == 0) begin
+          rx_check_whole(frame_label, pkt[f], vec[f], generation[f], 16'h0);
+          rx_check_timestamp(frame_label, pkt[f], start[f], vec[f].sfd_offset);
+        end else begin
+          note($sformatf("%s: delivered with flags %h", frame_label, pkt[f].flags()));
+          if (pkt[f].generation() != generation[f])
+            fail($sformatf("%s: generation %0d, expected %0d", frame_label,
+                           pkt[f].generation(), generation[f]));
+          cover_hit("rx_back_to_back_flagged");
+        end
+      end
+      if (packets == 1) cover_hit("rx_back_to_back_missed");
+      else if (pkt[0].timestamp() == pkt[1].timestamp())
+        fail($sformatf("%s: both packets carry timestamp %h", label, pkt[0].timestamp()));
+      if (packets == 2 && pkt[1].flags() == 0)
+        check_estimate(apb[1], channel[1], $sformatf("%s, frame 2", label), mac[1].active.n_cir);
+      mac[1].wait_commit_applied();
+      rx_check_counts(label, packets, 0, 0);
+      if (gap < 0) cover_hit("rx_back_to_back_earliest");
+      else cover_hit("rx_back_to_back_in_window");
+      cover_hit($sformatf("rx_agc_step_rate_%0d", vec[0].rate));
+    end
+  endtask
+
+  // ===========================================================================
+  // Header and check errors
+  // ===========================================================================
+  // Frames from the reference model with invalid headers or failing checks are
+  // played into B's channel in place of A's DAC. Each frame's frame.txt gives
+  // its expected flags and data octets. The +vecs frames are played one at a
+  // time, then the +chain frames back to back with no gap, so that each one
+  // arrives while B still handles the one before.
+  typedef struct {
+    mub_tb_tx_vec vec;
+    string        name;
+    logic [15:0]  flags;
+    int           octets;
+    int           payload_field;
+  } rx_fault_t;
+
+  function automatic bit rx_load_fault(string name, output rx_fault_t fault);
+    longint keys[string];
+    fault.vec  = load_vec(name);
+    fault.name = name;
+    if (!read_frame_keys(fault.vec.dir, keys)) return 0;
+    if (!keys.exists("expect_flags") || !keys.exists("expect_octets")
+        || !keys.exists("hdr_payload_len")) begin
+      fail($sformatf("%s/frame.txt: no expected outcome", fault.vec.dir));
+      return 0;
+    end
+    fault.flags         = 16'(keys["expect_flags"]);
+    fault.octets        = int'(keys["expect_octets"]);
+    fault.payload_field = int'(keys["hdr_payload_len"]);
+    return 1;
+  endfunction
+
+  // trailer and data against the frame's header and checks
+  function automatic void rx_check_fault(string label, mub_tb_rx_pkt pkt, rx_fault_t fault,
+                                         longint start);
+    if (pkt.flags() != fault.flags)
+      fail($sformatf("%s: flags %h, expected %h", label, pkt.flags(), fault.flags));
+    if (pkt.tuser != (fault.flags != 0))
+      fail($sformatf("%s: TUSER %0b on the last beat", label, pkt.tuser));
+    if (pkt.rate() != fault.vec.rate || pkt.mhr_len() != fault.vec.mhr_len
+        || pkt.payload_len() != fault.payload_field)
+      fail($sformatf("%s: trailer rate %0d, MAC header %0d, payload %0d", label, pkt.rate(),
+                     pkt.mhr_len(), pkt.payload_len()));
+    if (pkt.octets.size() != fault.octets)
+      fail($sformatf("%s: %0d data octets, expected %0d", label, pkt.octets.size(),
+                     fault.octets));
+    else if (fault.octets > 0 && pkt.octets != fault.vec.octets)
+      fail($sformatf("%s: data octets differ from those sent", label));
+    if (pkt.generation() != mac[1].generation)
+      fail($sformatf("%s: generation %0d, bank %0d", label, pkt.generation(),
+                     mac[1].generation));
+    rx_check_timestamp(label, pkt, start, fault.vec.sfd_offset);
+    if (fault.flags[FLAG_HDR_INVALID]) cover_hit("rx_error_header_invalid");
+    if (fault.flags[FLAG_HCS_ERR]) cover_hit("rx_error_hcs");
+    if (fault.flags[FLAG_CRC_ERR]) cover_hit("rx_error_crc");
+  endfunction
+
+  // Play a group of frames with the given gap and check one packet each.
+  // Every packet counts as delivered, and a header error also in its own
+  // counter. Section 5.9 leaves open whether frame_done follows hdr_err.
+  task automatic rx_play_faults(string label, rx_fault_t faults[$], int gap,
+                                inout int delivered, inout int header_errors);
+    longint      start[$];
+    int          pause;
+    bit          any_header_error;
+    logic [31:0] irq_status;
+    logic [31:0] status;
+    any_header_error = 1'b0;
+
+    // A false alarm on the rest of an earlier frame ends at its SFD time-out.
+    // Each group starts once B searches again, so that its outcome is exact.
+    rx_wait_listen(label);
+    foreach (faults[i]) begin
+      note($sformatf("%s, frame %s: header rate %0d, MAC header %0d, payload field %0d, flags %h",
+                     label, faults[i].name, faults[i].vec.rate, faults[i].vec.mhr_len,
+                     faults[i].payload_field, faults[i].flags));
+      pause = i == 0 ? 24 : gap;
+      start.push_back(rx_source.samples_seen + rx_source.play_re.size() + pause);
+      rx_source.pause(pause);
+      rx_source.play(faults[i].vec, 1.0);
+    end
+    while (!rx_source.idle()) @(posedge dev_a.clk);
+    for (int i = 0; i < faults.size(); i++)
+      if (rx_source.starts.size() < faults.size() - i
+          || rx_source.starts[rx_source.starts.size()-faults.size()+i] != start[i])
+        fail($sformatf("%s: frame %s not logged where it was queued", label, faults[i].name));
+
+    rx_wait_packets(faults.size(), 20000);
+    repeat (1000) @(posedge dev_b.clk);
+    if (rx_done_b.size() != faults.size())
+      fail($sformatf("%s: %0d packets from B for %0d frames", label, rx_done_b.size(),
+                     faults.size()));
+    foreach (faults[i]) begin
+      bit header_error;
+      if (rx_done_b.size() == 0) break;
+      rx_check_fault($sformatf("%s, frame %s", label, faults[i].name), rx_done_b.pop_front(),
+                     faults[i], start[i]);
+      header_error = faults[i].flags[FLAG_HDR_INVALID] || faults[i].flags[FLAG_HCS_ERR];
+      any_header_error |= header_error;
+      delivered++;
+      if (header_error) header_errors++;
+    end
+    rx_done_b.delete();
+
+    // counters, interrupt status and listening again
+    rx_check_counts(label, delivered, header_errors, 0);
+    apb[1].read(REG_IRQ_STATUS, irq_status);
+    if (irq_status[IRQ_RX_HDR_ERR] != any_header_error || !irq_status[IRQ_RX_DONE])
+      fail($sformatf("%s: IRQ_STATUS %h", label, irq_status));
+    apb[1].write(REG_IRQ_STATUS, 32'h0000_03FF);
+
+    // a false alarm on the rest of a frame still counts as listening
+    apb[1].read(REG_STATUS, status);
+    if (!(status[2:0] inside {STATE_LISTEN, STATE_RX_FRAME}) || dev_b.rf_rx_en !== 1'b1)
+      fail($sformatf("%s: B in state %0d after the packets", label, status[2:0]));
+  endtask
+
+  task automatic test_rx_errors();
+    string     names[$];
+    string     chain_list;
+    string     chain[$];
+    rx_fault_t group[$];
+    rx_fault_t fault;
+    int        delivered;
+    int        header_errors;
+    vec_names(names);
+    if (!$value$plusargs("chain=%s", chain_list)) chain_list = "";
+    split_list(chain_list, chain);
+    rx_take_channel();
+    rx_listen(16);
+    delivered     = 0;
+    header_errors = 0;
+
+    foreach (names[i]) begin
+      if (!rx_load_fault(names[i], fault)) continue;
+      group.delete();
+      group.push_back(fault);
+      rx_play_faults("alone", group, 0, delivered, header_errors);
+      if (fault.flags == 0) begin
+        check_estimate(apb[1], channel[1], $sformatf("frame %s", fault.name),
+                       mac[1].active.n_cir);
+        cover_hit("rx_good_after_errors");
+      end
+    end
+
+    group.delete();
+    foreach (chain[i]) if (rx_load_fault(chain[i], fault)) group.push_back(fault);
+    if (group.size() > 0) begin
+      rx_play_faults("chained", group, 0, delivered, header_errors);
+      cover_hit("rx_error_chain");
+    end
+  endtask
+
+  // ===========================================================================
+  // Back-pressure on the RX stream
+  // ===========================================================================
+  // With hold set, TREADY stays low while every frame but the last arrives,
+  // and the packets are predicted word by word from the buffer rules. A
+  // frame reserves four trailer words at SFD detection, or is dropped when
+  // fewer are free or eight packets wait behind the one being sent, and its
+  // full words are written while the free words exceed the reserve. Once the
+  // first packet is whole the output stage reads two of its words, which
+  // frees them although TREADY is low. Without hold, TREADY is high with
+  // probability ready_chance and every outcome allowed by those rules is
+  // accepted. TREADY is then released and the last frame must arrive whole.
+  task automatic test_rx_backpressure();
+    string           names[$];
+    mub_tb_tx_vec    vec[$];
+    bit              hold;
+    real             chance;
+    int              free_words;
+    int              held;
+    bit              expect_packet[$];
+    bit              expect_cut[$];
+    int              expect_words[$];
+    int              packets_seen;
+    int              dropped;
+    int              cuts;
+    int              next_frame;
+    logic [31:0]     irq_status;
+    logic [31:0]     errors;
+    logic [31:0]     counts;
+    vec_names(names);
+    if (names.size() < 2) fail("back-pressure test needs at least two vectors");
+    if (!$value$plusargs("hold=%d", hold)) hold = 1'b1;
+    if (!$value$plusargs("ready_chance=%f", chance)) chance = 0.002;
+    foreach (names[i]) vec.push_back(load_vec(names[i]));
+    fork
+      rx_keep_watch();
+    join_none
+    rx_listen(16);
+    sink[1].long_stall_chance = 0.0;
+    sink[1].ready_chance      = hold ? 0.0 : chance;
+    free_words                = BUFFER_WORDS;
+    held                      = 0;
+
+    // every frame but the last under back-pressure
+    for (int i = 0; i + 1 < vec.size(); i++) begin
+      rx_outcome_t outcome;
+      note($sformatf("frame %s under back-pressure: rate %0d, %0d octets", names[i], vec[i].rate,
+                     vec[i].octets.size()));
+      send_and_check(0, vec[i]);
+      apb[1].read(REG_IRQ_STATUS, irq_status);
+      apb[1].write(REG_IRQ_STATUS, 32'h0000_03FF);
+      if (!irq_status[IRQ_RX_SFD]) fail($sformatf("frame %s: B found no SFD", names[i]));
+      outcome = rx_reserve(vec[i].octets.size(), free_words, held);
+      expect_packet.push_back(outcome.packet);
+      expect_cut.push_back(outcome.cut);
+      expect_words.push_back(outcome.words);
+      if (outcome.packet)
+        note($sformatf("frame %s: expected %s with %0d data words, %0d words then free",
+                       names[i], outcome.cut ? "cut" : "whole", outcome.words, free_words));
+      else note($sformatf("frame %s: expected to be dropped", names[i]));
+      if (hold && rx_done_b.size() != 0) fail("a packet left B while TREADY was low");
+    end
+    repeat (4000) @(posedge dev_b.clk);
+
+    // release and collect what was held
+    apb[1].read(REG_RX_COUNTS, counts);
+    dropped = count_field(counts, COUNT_DROPPED);
+    note($sformatf("before release: RX_COUNTS %h, %0d packets already out", counts,
+                   rx_done_b.size()));
+    sink[1].ready_chance = 0.7;
+    rx_wait_packets(vec.size() - 1 - dropped, 40000);
+    repeat (2000) @(posedge dev_b.clk);
+
+    // one packet per frame that reserved its trailer, in order
+    next_frame   = 0;
+    packets_seen = 0;
+    cuts         = 0;
+    while (rx_done_b.size() > 0) begin
+      mub_tb_rx_pkt pkt;
+      int           match;
+      string        label;
+      logic [3:0]   keep;
+      pkt   = rx_done_b.pop_front();
+      keep  = rx_last_keep.size() > 0 ? rx_last_keep.pop_front() : 4'hX;
+      match = -1;
+      packets_seen++;
+      for (int i = next_frame; i + 1 < vec.size() && match < 0; i++)
+        if (pkt.octets.size() >= vec[i].mhr_len && pkt.mhr_len() == vec[i].mhr_len
+            && pkt.payload_len() == vec[i].payload_len
+            && rx_same_prefix(pkt.octets, vec[i].octets, vec[i].mhr_len))
+          match = i;
+      if (match < 0) begin
+        fail($sformatf("RX packet %0d matches no frame after frame %0d", packets_seen,
+                       next_frame));
+        continue;
+      end
+      label = $sformatf("frame %s", names[match]);
+      for (int i = next_frame; i < match; i++)
+        if (hold && expect_packet[i]) fail($sformatf("frame %s: no packet", names[i]));
+      next_frame = match + 1;
+      if (hold && !expect_packet[match])
+        fail($sformatf("%s: delivered, expected to be dropped", label));
+      if (pkt.flags() == 0) begin
+        rx_check_whole(label, pkt, vec[match], pkt.generation(), 16'h0);
+        if (hold && expect_cut[match]) fail($sformatf("%s: not cut", label));
+        if (keep !== rx_keep_of(vec[match].octets.size()))
+          fail($sformatf("%s: last data beat TKEEP %h, expected %h", label, keep,
+                         rx_keep_of(vec[match].octets.size())));
+      end else if (pkt.flags() == 16'(1) << FLAG_CUT) begin
+        cuts++;
+        cover_hit("rx_cut");
+        note($sformatf("%s: cut after %0d of %0d octets", label, pkt.octets.size(),
+                       vec[match].octets.size()));
+        if (pkt.octets.size() >= vec[match].octets.size())
+          fail($sformatf("%s: cut packet holds %0d of %0d octets", label, pkt.octets.size(),
+                         vec[match].octets.size()));
+        else if (!rx_same_prefix(pkt.octets, vec[match].octets, pkt.octets.size()))
+          fail($sformatf("%s: cut packet is not a prefix of the sent octets", label));
+        if (pkt.octets.size() % 4 != 0)
+          fail($sformatf("%s: cut packet of %0d octets ends inside a word", label,
+                         pkt.octets.size()));
+        if (hold && !expect_cut[match]) fail($sformatf("%s: cut, expected whole", label));
+        if (hold && expect_cut[match] && pkt.octets.size() / 4 != expect_words[match])
+          fail($sformatf("%s: cut after %0d words, the trailer reserve is reached at %0d",
+                         label, pkt.octets.size() / 4, expect_words[match]));
+        if (keep !== 4'hF && pkt.octets.size() > 0)
+          fail($sformatf("%s: cut packet's last data beat TKEEP %h", label, keep));
+      end else begin
+        fail($sformatf("%s: flags %h", label, pkt.flags()));
+      end
+    end
+    for (int i = next_frame; hold && i + 1 < vec.size(); i++)
+      if (expect_packet[i]) fail($sformatf("frame %s: no packet", names[i]));
+
+    // every frame that found its SFD is a packet or a drop
+    if (packets_seen + dropped != vec.size() - 1)
+      fail($sformatf("%0d packets and %0d drops for %0d frames", packets_seen, dropped,
+                     vec.size() - 1));
+    if (hold) begin
+      int expect_dropped;
+      expect_dropped = 0;
+      foreach (expect_packet[i]) if (!expect_packet[i]) expect_dropped++;
+      if (dropped != expect_dropped)
+        fail($sformatf("RX_COUNTS shows %0d drops, expected %0d", dropped, expect_dropped));
+    end
+    if (dropped > 0) cover_hit("rx_dropped");
+    if (cuts == 0 && dropped == 0) fail("the RX buffer never filled");
+    apb[1].read(REG_ERROR, errors);
+    if (errors[ERROR_RX_DROPPED] != (dropped > 0) || errors[ERROR_RX_CUT] != (cuts > 0))
+      fail($sformatf("ERROR %h after %0d cuts and %0d drops", errors, cuts, dropped));
+    rx_check_counts("after release", packets_seen, 0, dropped);
+
+    // the last frame passes whole
+    send_and_check(0, vec[$]);
+    rx_wait_packets(1, 20000);
+    if (rx_done_b.size() == 0) begin
+      fail($sformatf("frame %s after release: no packet", names[$]));
+    end else begin
+      mub_tb_rx_pkt pkt;
+      pkt = rx_done_b.pop_front();
+      rx_check_whole($sformatf("frame %s after release", names[$]), pkt, vec[$],
+                     mac[1].generation, 16'h0);
+      rx_check_last_keep($sformatf("frame %s after release", names[$]),
+                         rx_keep_of(vec[$].octets.size()));
+      if (pkt.flags() == 0)
+        check_estimate(apb[1], channel[1], $sformatf("frame %s after release", names[$]),
+                       mac[1].active.n_cir);
+    end
+  endtask
+
+  // ===========================================================================
+  // Header errors that find no room
+  // ===========================================================================
+  // The +vecs frames but the last come from A through the relay while TREADY
+  // is low, and must leave no room for a reservation. Each +faults frame is
+  // then played into B. It leaves no packet and no delivered frame, but it
+  // is still decoded, so it counts a drop and a header error and sets
+  // RX_HDR_ERR. B must then search again.
+  // After release the held packets leave as predicted and the last frame of
+  // +vecs passes whole.
+  task automatic test_rx_drop_header();
+    string        names[$];
+    string        fault_list;
+    string        fault_names[$];
+    mub_tb_tx_vec vec[$];
+    rx_fault_t    faults[$];
+    rx_fault_t    fault;
+    rx_outcome_t  outcome[$];
+    int           free_words;
+    int           held;
+    int           delivered;
+    int           dropped;
+    int           header_errors;
+    int           packets;
+    logic [31:0]  irq_status;
+    logic [31:0]  errors;
+    vec_names(names);
+    if (!$value$plusargs("faults=%s", fault_list)) fault_list = "";
+    split_list(fault_list, fault_names);
+    if (names.size() < 2 || fault_names.size() == 0)
+      fail("drop test needs fill frames, a last frame and +faults");
+    foreach (names[i]) vec.push_back(load_vec(names[i]));
+    foreach (fault_names[i]) if (rx_load_fault(fault_names[i], fault)) faults.push_back(fault);
+    fork
+      rx_keep_watch();
+    join_none
+    rx_take_channel();
+    rx_source.relay_on = 1'b1;
+    rx_listen(16);
+    sink[1].long_stall_chance = 0.0;
+    sink[1].ready_chance      = 0.0;
+    free_words                = BUFFER_WORDS;
+    held                      = 0;
+
+    // fill the buffer
+    for (int i = 0; i + 1 < vec.size(); i++) begin
+      send_and_check(0, vec[i]);
+      outcome.push_back(rx_reserve(vec[i].octets.size(), free_words, held));
+      note($sformatf("fill frame %s: %0d octets, %s, %0d words then free", names[i],
+                     vec[i].octets.size(), !outcome[i].packet ? "dropped" :
+                     (outcome[i].cut ? "cut" : "whole"), free_words));
+    end
+    if (free_words >= TRAILER_WORDS && held <= WAITING_PACKETS)
+      fail($sformatf("fill frames leave %0d words free, room for a reservation", free_words));
+    repeat (4000) @(posedge dev_b.clk);
+    rx_wait_listen("after the fill frames");
+    packets = 0;
+    foreach (outcome[i]) if (outcome[i].packet) packets++;
+    delivered     = packets;
+    dropped       = outcome.size() - packets;
+    header_errors = 0;
+    rx_check_counts("after the fill frames", delivered, header_errors, dropped);
+
+    // header errors while no reservation can succeed
+    foreach (faults[i]) begin
+      string label;
+      label = $sformatf("frame %s", faults[i].name);
+      note($sformatf("%s: header rate %0d, MAC header %0d, payload field %0d, played while full",
+                     label, faults[i].vec.rate, faults[i].vec.mhr_len, faults[i].payload_field));
+      if (faults[i].flags[FLAG_HDR_INVALID] == 1'b0 && faults[i].flags[FLAG_HCS_ERR] == 1'b0)
+        fail($sformatf("%s: not a header error frame", label));
+      apb[1].write(REG_IRQ_STATUS, 32'h0000_03FF);
+      apb[1].write(REG_ERROR, 32'h0000_000F);
+      rx_source.pause(24);
+      rx_source.play(faults[i].vec, 1.0);
+      while (!rx_source.idle()) @(posedge dev_a.clk);
+      repeat (2000) @(posedge dev_b.clk);
+      dropped++;
+      header_errors++;
+
+      apb[1].read(REG_IRQ_STATUS, irq_status);
+      apb[1].read(REG_ERROR, errors);
+      if (!irq_status[IRQ_RX_SFD]) fail($sformatf("%s: B found no SFD", label));
+      if (irq_status[IRQ_RX_DONE] || !irq_status[IRQ_RX_HDR_ERR])
+        fail($sformatf("%s: IRQ_STATUS %h after a dropped frame", label, irq_status));
+      if (!errors[ERROR_RX_DROPPED])
+        fail($sformatf("%s: ERROR %h without RX_DROPPED", label, errors));
+      rx_check_counts(label, delivered, header_errors, dropped);
+      if (rx_done_b.size() != 0) fail($sformatf("%s: a packet left B while TREADY was low", label));
+      rx_wait_listen($sformatf("%s, dropped", label));
+      cover_hit("rx_drop_header_error");
+    end
+
+    // release and the held packets in order
+    sink[1].ready_chance = 0.7;
+    rx_wait_packets(packets, 40000);
+    repeat (2000) @(posedge dev_b.clk);
+    if (rx_done_b.size() != packets)
+      fail($sformatf("%0d packets after release, expected %0d", rx_done_b.size(), packets));
+    foreach (outcome[i]) begin
+      mub_tb_rx_pkt pkt;
+      string        label;
+      label = $sformatf("fill frame %s", names[i]);
+      if (!outcome[i].packet || rx_done_b.size() == 0) continue;
+      pkt = rx_done_b.pop_front();
+      if (!outcome[i].cut) begin
+        rx_check_whole(label, pkt, vec[i], mac[1].generation, 16'h0);
+        rx_check_last_keep(label, rx_keep_of(vec[i].octets.size()));
+      end else begin
+        if (pkt.flags() != 16'(1) << FLAG_CUT) fail($sformatf("%s: flags %h", label, pkt.flags()));
+        if (pkt.rate() != vec[i].rate || pkt.mhr_len() != vec[i].mhr_len
+            || pkt.payload_len() != vec[i].payload_len)
+          fail($sformatf("%s: trailer rate %0d, MAC header %0d, payload %0d", label, pkt.rate(),
+                         pkt.mhr_len(), pkt.payload_len()));
+        if (pkt.octets.size() != 4 * outcome[i].words
+            || !rx_same_prefix(pkt.octets, vec[i].octets, pkt.octets.size()))
+          fail($sformatf("%s: cut packet of %0d octets, expected the first %0d words", label,
+                         pkt.octets.size(), outcome[i].words));
+        rx_check_last_keep(label, rx_keep_of(4 * outcome[i].words));
+        cover_hit("rx_cut");
+      end
+    end
+    rx_done_b.delete();
+    rx_check_counts("after release", delivered, header_errors, dropped);
+
+    // the next frame passes whole
+    send_and_check(0, vec[$]);
+    rx_wait_packets(1, 20000);
+    if (rx_done_b.size() == 0) begin
+      fail($sformatf("frame %s after release: no packet", names[$]));
+    end else begin
+      mub_tb_rx_pkt pkt;
+      string        label;
+      label = $sformatf("frame %s after release", names[$]);
+      pkt   = rx_done_b.pop_front();
+      rx_check_whole(label, pkt, vec[$], mac[1].generation, 16'h0);
+      rx_check_last_keep(label, rx_keep_of(vec[$].octets.size()));
+      rx_check_timestamp(label, pkt, rx_source.starts[$], vec[$].sfd_offset);
+      if (pkt.flags() == 0)
+        check_estimate(apb[1], channel[1], label, mac[1].active.n_cir);
+      cover_hit("rx_good_after_drop");
+    end
+    rx_check_counts("after the last frame", delivered + 1, header_errors, dropped);
+  endtask
