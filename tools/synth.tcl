@@ -98,7 +98,14 @@ set_layout_estimate -figures {hand_over 0 pin_trees 16}
 # ripple chains that end just at the clock by its own estimate, and the timer
 # then finds them late. The speed goal keeps fast adders, so the worst paths
 # left are the deep ones of the RTL.
-synthesize -goal speed
+#
+# The layout targets also keep the inner stages, which guide the equivalence
+# check and leave the netlist as it is.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -goal speed -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize -goal speed
+}
 
 # -----------------------------------------------------------------------------
 # Reports
