@@ -20,6 +20,7 @@ export SIM SIM_FLAGS SIM_TOP_OPT SIM_SEED_OPT SIM_RANDINIT
 
 # Synthesis, measured targets, coverage and formal proofs
 include tools/synth.mk
+include tools/pnr.mk
 include dv/targets.mk
 include dv/ctrl.mk
 include dv/coverage.mk

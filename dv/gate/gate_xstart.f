@@ -1,0 +1,1 @@
+tb_gate_xstart.sv
