@@ -125,10 +125,9 @@ error of the synthesis run.
 5 Results
 =========
 
-The results are measured by make synth and make synth-units on the RTL of
-2026-12-20 10:00 UTC (the working tree over commit 16d88e9). With both
-targets running side by side on 4 threads each, mub_top took 2 minutes 40
-seconds and the eight units took 2 minutes 51 seconds.
+The results are measured by make synth and make synth-units on commit
+aafb42c of 2026-12-20, run from 12:50 UTC on a shared machine with 4
+synthesis threads.
 
 Setup slack is the synthesis tool's static timing of the netlist at the slow
 corner, with wire loads estimated from the area and an ideal clock. Hold
@@ -139,37 +138,39 @@ given in the following table.
 ========  =========  =========  ==========  ===============  ==============
 Block     Cells      Registers  Area (um2)  Setup WNS (ps)   Hold WNS (ps)
 ========  =========  =========  ==========  ===============  ==============
-mub_host  8,320      1,763      1,141.8     810.1            38.4
+mub_host  8,267      1,798      1,140.3     790.5            38.4
 mub_tx    24,068     5,480      5,567.1     1,328.8          32.3
 mub_fe    10,215     1,210      1,276.8     1,372.0          17.5
-mub_acq   60,634     15,292     14,395.2    1,015.5          19.7
-mub_cir   41,341     8,049      12,273.9    1,424.4          7.8
-mub_fp    33,732     5,595      4,555.7     1,287.2          21.6
-mub_rake  96,036     20,815     15,434.1    62.1             32.7
+mub_acq   60,063     15,637     14,418.9    614.5            18.9
+mub_cir   41,683     8,326      12,352.6    1,404.4          7.8
+mub_fp    48,415     8,826      6,928.9     1,320.2          21.6
+mub_rake  98,577     21,207     15,745.2    140.0            32.0
 mub_rx    15,094     3,764      4,391.1     1,434.1          -0.1
-mub_top   285,791    61,816     58,826.1    740.7            17.5
+mub_top   303,725    66,091     61,763.5    742.3            17.5
 ========  =========  =========  ==========  ===============  ==============
 
-The area includes the 66 macros of mub_top (18,162.4 um2). The worst setup
-paths of mub_top are given in the following table.
+The area includes the 66 macros of mub_top. The worst setup paths of
+mub_top are given in the following table.
 
 =========  =====  =================================  ==========================
 Slack      Cells  Start                              End
 =========  =====  =================================  ==========================
-740.7      11     i_paddr[10]                        o_prdata[11]
-799.6      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
+742.3      10     i_paddr[7]                         o_prdata[10]
+774.8      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
                   .wr_addr_r[2]                      u_acq.u_golay.g_stage[8]
-1,015.1    12     i_tx_tlast                         u_tx.u_fifo.look_r[0][3]
+968.7      9      i_tx_tlast                         u_tx.u_fifo.look_r[1][10]
 =========  =====  =================================  ==========================
 
 The first is the APB read path, which passes from the address to the read
-data within one clock and so carries both port budgets. The second runs from a
-delay-line address counter of mub_acq to the read address of a macro
-(equal counters of several delay lines are merged in synthesis). The worst path of a unit alone is in
-mub_rake, from u_track.sin_r through one multiplier to u_track.p_as_r (42
-cells), and it is not among the 200 worst endpoints of mub_top. The hold
-slack of -0.1 ps in mub_rx alone is within the accuracy of a timing without
-wires and does not appear in mub_top.
+data within one clock and so carries both port budgets. The second runs
+from a delay-line address counter of mub_acq to the read address of a macro
+(equal counters of several delay lines are merged in synthesis). The worst
+path of a unit alone is in mub_rake, from the i_rxhdr input through 35
+cells to end_blocks_r, and carries the 30 % input budget that the unit's
+own ports get when it is synthesized alone. The worst path of mub_rake
+between registers has 266.2 ps of slack, through the pilot loop's CORDIC.
+The hold slack of -0.1 ps in mub_rx alone is within the accuracy of a
+timing without wires and does not appear in mub_top.
 
 6 Structural checks
 ===================
@@ -184,8 +185,8 @@ Array                                Bits
 ===================================  ======
 u_fp.mag_r                           3,200
 u_rake.u_mrc.buf_r                   2,496
-u_acq.u_golay.g_stage[3] line_r      1,386
-u_tx.u_spread.v_re_r, v_im_r         1,152
+u_tx.u_spread.v_re_r, v_im_r         2,304
+u_acq.u_golay.g_stage[3]             1,546
 ===================================  ======
 
 7 Not run
