@@ -17,6 +17,15 @@ package mub_tb_pkg;
   localparam real    PI               = 3.14159265358979323846;
   localparam int     TX_LATENCY       = 12;
 
+  // receive trailer flags
+  localparam int     FLAG_HCS_ERR     = 0;
+  localparam int     FLAG_CRC_ERR     = 1;
+  localparam int     FLAG_HDR_INVALID = 2;
+  localparam int     FLAG_CUT         = 3;
+  localparam int     FLAG_ABORTED     = 4;
+  localparam int     FLAG_SHORT_EST   = 5;
+  localparam int     FLAG_TS_INVALID  = 6;
+
   // ===========================================================================
   // Error count and reporting
   // ===========================================================================
@@ -569,6 +578,17 @@ package mub_tb_pkg;
     if (pkt.octets.size() != pkt.mhr_len() + pkt.payload_len())
       fail($sformatf("%s RX packet: %0d octets, header says %0d + %0d, no flag", name,
                      pkt.octets.size(), pkt.mhr_len(), pkt.payload_len()));
+  endfunction
+
+  // Stream format and trailer of a receive packet
+  function automatic void check_rx_format(string name, mub_tb_rx_pkt pkt);
+    if (!pkt.keep_ok)
+      fail($sformatf("%s RX packet: TKEEP or TUSER pattern breaks the packet format", name));
+    if (pkt.tuser != (pkt.flags() != 0))
+      fail($sformatf("%s RX packet: TUSER %0b with flags %h", name, pkt.tuser, pkt.flags()));
+    if (pkt.trailer[1][31:20] != 0 || pkt.trailer[2][31:29] != 0 || pkt.trailer[3][15:14] != 0)
+      fail($sformatf("%s RX packet: unlisted trailer bits set", name));
+    check_whole_or_flagged(name, pkt);
   endfunction
 
   class mub_tb_axis_sink;

@@ -80,6 +80,20 @@ package mub_tb_regs_pkg;
   localparam int STATE_RX_FRAME   = 5;
   localparam int STATE_REARM      = 6;
 
+  // IRQ_STATUS and ERROR
+  localparam int IRQ_TX_DONE      = 0;
+  localparam int IRQ_TX_FAIL      = 1;
+  localparam int IRQ_RX_ACQ       = 2;
+  localparam int IRQ_RX_SFD       = 3;
+  localparam int IRQ_RX_DONE      = 4;
+  localparam int IRQ_RX_HDR_ERR   = 5;
+  localparam int IRQ_RX_TIMEOUT   = 6;
+  localparam int IRQ_COMMIT       = 7;
+  localparam int IRQ_ABORT        = 8;
+  localparam int IRQ_ERROR        = 9;
+  localparam int ERROR_RX_DROPPED = 2;
+  localparam int ERROR_RX_CUT     = 3;
+
   // FRAME_CFG
   localparam int FRAME_RATE_LSB   = 0;
   localparam int FRAME_MHR_LSB    = 4;

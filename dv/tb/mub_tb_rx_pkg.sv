@@ -8,23 +8,12 @@ package mub_tb_rx_pkg;
   import mub_tb_pkg::*;
 
   // ===========================================================================
-  // Trailer flags and counters
+  // Receive counters and buffers
   // ===========================================================================
-  localparam int FLAG_HCS_ERR     = 0;
-  localparam int FLAG_CRC_ERR     = 1;
-  localparam int FLAG_HDR_INVALID = 2;
-  localparam int FLAG_CUT         = 3;
-
   localparam int COUNT_DELIVERED  = 0;
   localparam int COUNT_HDR_ERR    = 1;
   localparam int COUNT_FALSE      = 2;
   localparam int COUNT_DROPPED    = 3;
-
-  localparam int IRQ_RX_SFD       = 3;
-  localparam int IRQ_RX_DONE      = 4;
-  localparam int IRQ_RX_HDR_ERR   = 5;
-  localparam int ERROR_RX_DROPPED = 2;
-  localparam int ERROR_RX_CUT     = 3;
 
   localparam int BUFFER_WORDS     = 512;
   localparam int TRAILER_WORDS    = 4;

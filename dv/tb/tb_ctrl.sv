@@ -10,18 +10,12 @@ module tb_ctrl;
   import mub_tb_regs_pkg::*;
   import mub_tb_pkg::*;
 
-  localparam int DEVICES       = 2;
-  localparam int IRQ_RX_ACQ    = 2;
-  localparam int IRQ_RX_SFD    = 3;
-  localparam int IRQ_COMMIT    = 7;
-  localparam int IRQ_ABORT     = 8;
+  `include "mub_tb_bench.svh"
+
   localparam int REARM_LIMIT   = 333;
   localparam int PAIR_CLOCKS   = 683;
   localparam int BLOCK_CLOCKS  = 1366;
   localparam int ESTIMATE_CLKS = 342;
-  localparam int FLAG_ABORTED  = 4;
-  localparam int FLAG_SHORT    = 5;
-  localparam int FLAG_TS_BAD   = 6;
 
   // A receive frame ends one estimate window after its last sample has passed
   // the front end. The front end's own latency is not specified, so a commit
@@ -29,106 +23,17 @@ module tb_ctrl;
   localparam int RELEASE_SLACK = 1000;
 
   // ===========================================================================
-  // Devices
-  // ===========================================================================
-  mub_tb_dev_if dev_a ();
-  mub_tb_dev_if dev_b ();
-
-  mub_top u_dut_a (
-    .i_clk       (dev_a.clk),
-    .i_rst_n     (dev_a.rst_n),
-    .i_psel      (dev_a.psel),
-    .i_penable   (dev_a.penable),
-    .i_pwrite    (dev_a.pwrite),
-    .i_paddr     (dev_a.paddr),
-    .i_pwdata    (dev_a.pwdata),
-    .i_pstrb     (dev_a.pstrb),
-    .i_pprot     (dev_a.pprot),
-    .o_prdata    (dev_a.prdata),
-    .o_pready    (dev_a.pready),
-    .o_pslverr   (dev_a.pslverr),
-    .o_irq       (dev_a.irq),
-    .i_tx_tvalid (dev_a.tx_tvalid),
-    .o_tx_tready (dev_a.tx_tready),
-    .i_tx_tdata  (dev_a.tx_tdata),
-    .i_tx_tkeep  (dev_a.tx_tkeep),
-    .i_tx_tlast  (dev_a.tx_tlast),
-    .o_rx_tvalid (dev_a.rx_tvalid),
-    .i_rx_tready (dev_a.rx_tready),
-    .o_rx_tdata  (dev_a.rx_tdata),
-    .o_rx_tkeep  (dev_a.rx_tkeep),
-    .o_rx_tlast  (dev_a.rx_tlast),
-    .o_rx_tuser  (dev_a.rx_tuser),
-    .i_adc_re    (dev_a.adc_re),
-    .i_adc_im    (dev_a.adc_im),
-    .o_dac_valid (dev_a.dac_valid),
-    .o_dac_re    (dev_a.dac_re),
-    .o_dac_im    (dev_a.dac_im),
-    .o_gain      (dev_a.gain),
-    .o_ant_sel   (dev_a.ant_sel),
-    .o_rf_tx_en  (dev_a.rf_tx_en),
-    .o_rf_rx_en  (dev_a.rf_rx_en)
-  );
-
-  mub_top u_dut_b (
-    .i_clk       (dev_b.clk),
-    .i_rst_n     (dev_b.rst_n),
-    .i_psel      (dev_b.psel),
-    .i_penable   (dev_b.penable),
-    .i_pwrite    (dev_b.pwrite),
-    .i_paddr     (dev_b.paddr),
-    .i_pwdata    (dev_b.pwdata),
-    .i_pstrb     (dev_b.pstrb),
-    .i_pprot     (dev_b.pprot),
-    .o_prdata    (dev_b.prdata),
-    .o_pready    (dev_b.pready),
-    .o_pslverr   (dev_b.pslverr),
-    .o_irq       (dev_b.irq),
-    .i_tx_tvalid (dev_b.tx_tvalid),
-    .o_tx_tready (dev_b.tx_tready),
-    .i_tx_tdata  (dev_b.tx_tdata),
-    .i_tx_tkeep  (dev_b.tx_tkeep),
-    .i_tx_tlast  (dev_b.tx_tlast),
-    .o_rx_tvalid (dev_b.rx_tvalid),
-    .i_rx_tready (dev_b.rx_tready),
-    .o_rx_tdata  (dev_b.rx_tdata),
-    .o_rx_tkeep  (dev_b.rx_tkeep),
-    .o_rx_tlast  (dev_b.rx_tlast),
-    .o_rx_tuser  (dev_b.rx_tuser),
-    .i_adc_re    (dev_b.adc_re),
-    .i_adc_im    (dev_b.adc_im),
-    .o_dac_valid (dev_b.dac_valid),
-    .o_dac_re    (dev_b.dac_re),
-    .o_dac_im    (dev_b.dac_im),
-    .o_gain      (dev_b.gain),
-    .o_ant_sel   (dev_b.ant_sel),
-    .o_rf_tx_en  (dev_b.rf_tx_en),
-    .o_rf_rx_en  (dev_b.rf_rx_en)
-  );
-
-  // ===========================================================================
   // Settings from plusargs
   // ===========================================================================
-  longint unsigned seed;
-  string           test_name;
-  real             ppm_a;
-  real             ppm_b;
-  real             carrier_ratio;
   real             snr_db;
-  longint          max_cycles;
   string           cover_list;
   int              rounds;
   bit              reset_between;
   int              lead_clocks;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "";
-    if (!$value$plusargs("ppm_a=%f", ppm_a)) ppm_a = 0.0;
-    if (!$value$plusargs("ppm_b=%f", ppm_b)) ppm_b = 0.0;
-    if (!$value$plusargs("carrier_ratio=%f", carrier_ratio)) carrier_ratio = 8.0;
+    read_bench_settings();
     if (!$value$plusargs("snr_db=%f", snr_db)) snr_db = 10.0;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
     if (!$value$plusargs("cover=%s", cover_list)) cover_list = "";
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
     if (!$value$plusargs("reset_between=%d", reset_between)) reset_between = 1'b0;
@@ -136,92 +41,22 @@ module tb_ctrl;
   end
 
   // ===========================================================================
-  // Clocks
-  // ===========================================================================
-  function automatic real period_for(real ppm);
-    return CLOCK_PERIOD_NS / (1.0 + ppm * 1.0e-6);
-  endfunction
-
-  initial begin
-    #0;
-    dev_a.clk_period = period_for(ppm_a);
-    dev_b.clk_period = period_for(ppm_b);
-    dev_a.clk_t0     = 5.0;
-    dev_b.clk_t0     = 5.0 + 2.0 * CLOCK_PERIOD_NS * real'(seed % 1000) / 1000.0;
-  end
-
-  task automatic run_clock(virtual mub_tb_dev_if vif);
-    real             next;
-    longint unsigned n;
-    vif.clk = 1'b0;
-    n       = 0;
-    #1;
-    forever begin
-      next = vif.edge_time(n);
-      if (next > $realtime) #(next - $realtime);
-      vif.cycle = n;
-      vif.clk   = 1'b1;
-      next      = next + vif.clk_period / 2.0;
-      if (next > $realtime) #(next - $realtime);
-      vif.clk = 1'b0;
-      n++;
-    end
-  endtask
-
-  initial run_clock(dev_a);
-  initial run_clock(dev_b);
-
-  // ===========================================================================
   // Environment
   // ===========================================================================
-  mub_tb_rng            rng;
-  mub_tb_apb            apb     [DEVICES];
-  mub_tb_axis_src       src     [DEVICES];
-  mub_tb_axis_sink      sink    [DEVICES];
-  mub_tb_dac_mon        mon     [DEVICES];
-  mub_tb_mac            mac     [DEVICES];
-  mub_tb_channel        channel [DEVICES];
-  mub_tb_rx_front       front   [DEVICES];
-  virtual mub_tb_dev_if vifs    [DEVICES];
-
-  function automatic string name_of(int d);
-    return d == 0 ? "A" : "B";
-  endfunction
-
   function automatic void build_env();
-    rng = new(seed);
-    for (int d = 0; d < DEVICES; d++) begin
-      mub_tb_rng stream_rng[3];
-      stream_rng[0] = new(rng.next());
-      stream_rng[1] = new(rng.next());
-      stream_rng[2] = new(rng.next());
-      apb[d]  = new(name_of(d), vifs[d], stream_rng[0]);
-      src[d]  = new(name_of(d), vifs[d], stream_rng[1]);
-      sink[d] = new(name_of(d), vifs[d], stream_rng[2]);
-      mon[d]  = new(name_of(d), vifs[d]);
-      mac[d]  = new(name_of(d), vifs[d], apb[d]);
-    end
+    build_agents();
 
     // channel d carries the other device's DAC to device d's ADC
     for (int d = 0; d < DEVICES; d++) begin
       mub_tb_rng ch_rng;
-      ch_rng     = new(rng.next());
-      channel[d] = new(mon[1-d], vifs[1-d].clk_t0, vifs[1-d].clk_period, ch_rng);
+      ch_rng     = new_channel(d);
       channel[d].clear_taps();
       channel[d].add_tap(20.0 + 10.0 * ch_rng.uniform(), 1.0, 2.0 * PI * ch_rng.uniform());
-      channel[d].set_offsets(carrier_ratio * 0.9984, d == 1 ? ppm_a : ppm_b,
-                             d == 1 ? ppm_b : ppm_a);
+      set_channel_offsets(d);
       channel[d].set_snr(snr_db);
       front[d] = new(name_of(d), vifs[d], channel[d]);
     end
   endfunction
-
-  // Clock waits name the interface instances, as Verilator 5.052 reported a
-  // null handle when a module task waited through a virtual interface.
-  task automatic wait_clock(int d);
-    if (d == 0) @(posedge dev_a.clk);
-    else @(posedge dev_b.clk);
-  endtask
 
   task automatic wait_clocks(int d, longint count);
     for (longint i = 0; i < count; i++) wait_clock(d);
@@ -488,31 +323,6 @@ module tb_ctrl;
     end
   endtask
 
-  // Ports stay closed while reset is low and in the clock in which it rises.
-  task automatic reset_checker(int d);
-    virtual mub_tb_dev_if vif;
-    bit                   rst_prev;
-    vif      = vifs[d];
-    rst_prev = 1'b1;
-    forever begin
-      wait_clock(d);
-      if (!vif.rst_n && rst_prev) begin
-        rst_prev = 1'b0;
-        continue;
-      end
-      if (!vif.rst_n || !rst_prev) begin
-        if (vif.pready !== 1'b0) fail($sformatf("%s: PREADY not low in reset", name_of(d)));
-        if (vif.tx_tready !== 1'b0) fail($sformatf("%s: TX TREADY not low in reset", name_of(d)));
-        if (vif.rx_tvalid !== 1'b0) fail($sformatf("%s: RX TVALID not low in reset", name_of(d)));
-        if (vif.irq !== 1'b0) fail($sformatf("%s: IRQ not low in reset", name_of(d)));
-        if (vif.rf_tx_en !== 1'b0 || vif.rf_rx_en !== 1'b0)
-          fail($sformatf("%s: RF enables not low in reset", name_of(d)));
-        if (vif.dac_valid !== 3'b000) fail($sformatf("%s: DAC valid in reset", name_of(d)));
-      end
-      rst_prev = vif.rst_n;
-    end
-  endtask
-
   // Every packet is whole with good checks, or flagged.
   task automatic rx_checker(int d);
     mub_tb_rx_pkt pkt;
@@ -521,23 +331,7 @@ module tb_ctrl;
       while (sink[d].packets.size() > 0) begin
         pkt = sink[d].packets.pop_front();
         for (int f = 0; f < 7; f++) if (pkt.flags()[f]) cover_hit($sformatf("rx_flag_%0d", f));
-        if (!pkt.keep_ok)
-          fail($sformatf("%s RX packet: TKEEP or TUSER pattern breaks the packet format",
-                         name_of(d)));
-        if (pkt.tuser != (pkt.flags() != 0))
-          fail($sformatf("%s RX packet: TUSER %0b with flags %h", name_of(d), pkt.tuser,
-                         pkt.flags()));
-        if (pkt.flags() == 0) begin
-          if (pkt.rate() > 5 || pkt.mhr_len() > 16 || pkt.payload_len() > 1500)
-            fail($sformatf("%s RX packet: unflagged trailer with invalid header fields",
-                           name_of(d)));
-          if (pkt.octets.size() != pkt.mhr_len() + pkt.payload_len())
-            fail($sformatf("%s RX packet: %0d octets, header says %0d + %0d, no flag",
-                           name_of(d), pkt.octets.size(), pkt.mhr_len(), pkt.payload_len()));
-        end
-        if (pkt.trailer[1][31:20] != 0 || pkt.trailer[2][31:29] != 0
-            || pkt.trailer[3][15:14] != 0)
-          fail($sformatf("%s RX packet: unlisted trailer bits set", name_of(d)));
+        check_rx_format(name_of(d), pkt);
 
         // a frame lasts at most about 790,000 clocks before its packet ends
         if (!generation_seen(d, pkt.generation(), longint'(pkt.end_cycle) - 800_000,
@@ -547,17 +341,6 @@ module tb_ctrl;
                          name_of(d), pkt.generation()));
         end
         rx_done[d].push_back(pkt);
-      end
-    end
-  endtask
-
-  task automatic watchdog();
-    forever begin
-      @(posedge dev_a.clk);
-      if (dev_a.cycle > max_cycles) begin
-        fail($sformatf("watchdog: %0d clocks passed", max_cycles));
-        $display("TEST FAILED");
-        $fatal(1, "watchdog");
       end
     end
   endtask
@@ -688,13 +471,8 @@ module tb_ctrl;
       fail($sformatf("%s: STATUS.PENDING set with no commit outstanding", name_of(d)));
   endtask
 
-  task automatic reset_device(int d, int clocks);
-    virtual mub_tb_dev_if vif;
-    vif = vifs[d];
-    vif.rst_n <= 1'b0;
-    repeat (clocks) wait_clock(d);
-    vif.rst_n <= 1'b1;
-    wait_clock(d);
+  task automatic reset_device_and_model(int d, int clocks);
+    pulse_reset(d, clocks);
     reset_model(d);
     wait_clock(d);
   endtask
@@ -1110,7 +888,7 @@ module tb_ctrl;
       if (!is_acq && target_offsets[i] == 0 && hit_sfd > 0 && i >= 13) continue;
       attempts++;
       if (reset_between) begin
-        reset_device(1, 4);
+        reset_device_and_model(1, 4);
         configure(1, 3, 2, n_rep, 8);
       end
       set_irq(1, is_acq ? 32'(1) << IRQ_RX_ACQ : 32'(1) << IRQ_RX_SFD);
@@ -1915,7 +1693,7 @@ module tb_ctrl;
         else fail("reset: B offers no beat to the stalled stream before the reset");
         check_tx_status(0, dac_dummy, 2048 * (n_rep + 8));
         reset_with_access(1, rng.range(1, 20), next);
-        reset_device(0, 4);
+        reset_device_and_model(0, 4);
       end
       mon[0].frames.delete();
       mon[0].current = null;
@@ -2322,7 +2100,7 @@ module tb_ctrl;
         if (pkt == null) begin
           note($sformatf("%s: no packet", what));
           arm_offset -= PAIR_CLOCKS / 2;
-        end else if (!pkt.flags()[FLAG_SHORT]) begin
+        end else if (!pkt.flags()[FLAG_SHORT_EST]) begin
           note($sformatf("%s: whole estimate, flags %h", what, pkt.flags()));
           if (!info.valid || info.group || info.pairs != n_cir)
             fail($sformatf("%s: CIR_INFO %h after an unshortened frame", what, info.word));
@@ -2344,7 +2122,7 @@ module tb_ctrl;
                          pkt.flags()));
           if (!(info.pairs inside {1, 2}))
             fail($sformatf("%s: group bank estimate of %0d pairs", what, info.pairs));
-          if (!pkt.flags()[FLAG_TS_BAD])
+          if (!pkt.flags()[FLAG_TS_INVALID])
             fail($sformatf("%s: empty main bank without TS_INVALID, flags %h", what,
                            pkt.flags()));
           estimate.read_estimate(info, 1'b1, ok);
@@ -2372,38 +2150,14 @@ module tb_ctrl;
   // Main sequence
   // ===========================================================================
   initial begin
-    vifs[0] = dev_a;
-    vifs[1] = dev_b;
     for (int d = 0; d < DEVICES; d++) begin
-      vifs[d].rst_n     = 1'b0;
-      vifs[d].psel      = 1'b0;
-      vifs[d].penable   = 1'b0;
-      vifs[d].pwrite    = 1'b0;
-      vifs[d].paddr     = '0;
-      vifs[d].pwdata    = '0;
-      vifs[d].pstrb     = '0;
-      vifs[d].pprot     = '0;
-      vifs[d].tx_tvalid = 1'b0;
-      vifs[d].tx_tdata  = '0;
-      vifs[d].tx_tkeep  = '0;
-      vifs[d].tx_tlast  = 1'b0;
-      vifs[d].rx_tready = 1'b0;
-      vifs[d].adc_re    = '0;
-      vifs[d].adc_im    = '0;
-      in_reset[d]       = 1'b1;
-      base_cycle[d]     = 0;
-      base_time[d]      = '0;
+      in_reset[d]   = 1'b1;
+      base_cycle[d] = 0;
+      base_time[d]  = '0;
       reset_model(d);
     end
-    #2;
-    build_env();
+    start_bench();
     fork
-      mon[0].run();
-      sink[0].run();
-      front[0].run();
-      mon[1].run();
-      sink[1].run();
-      front[1].run();
       reset_checker(0);
       reset_checker(1);
       ctrl_monitor(0);
@@ -2416,8 +2170,8 @@ module tb_ctrl;
     join_none
 
     fork
-      reset_device(0, 8);
-      reset_device(1, 8);
+      reset_device_and_model(0, 8);
+      reset_device_and_model(1, 8);
     join
     repeat (20) @(posedge dev_a.clk);
     note($sformatf("test %s, seed %0d", test_name, seed));
@@ -2453,13 +2207,7 @@ module tb_ctrl;
     report_cover();
     report_estimates();
     check_cover(cover_list);
-    if (error_count == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", error_count);
-    end
+    finish_test();
   end
 
 endmodule

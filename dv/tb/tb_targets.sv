@@ -9,7 +9,8 @@ module tb_targets;
   import mub_tb_regs_pkg::*;
   import mub_tb_pkg::*;
 
-  localparam int DEVICES = 2;
+  `include "mub_tb_bench.svh"
+
   localparam real TIME_UNIT_PS = 15.65;
   localparam real UNITS_PER_CLOCK = 192.0;
   localparam real UNITS_PER_SAMPLE = 64.0;
@@ -17,96 +18,9 @@ module tb_targets;
   localparam int BLOCK_SAMPLES = 4096;
   localparam int RX_DRAIN_CLOCKS = 20000;
 
-  // trailer flags
-  localparam int FLAG_HCS_ERR = 0;
-  localparam int FLAG_HDR_INVALID = 2;
-  localparam int FLAG_ABORTED = 4;
-  localparam int FLAG_SHORT_EST = 5;
-  localparam int FLAG_TS_INVALID = 6;
-
-  // ===========================================================================
-  // Devices
-  // ===========================================================================
-  mub_tb_dev_if dev_a ();
-  mub_tb_dev_if dev_b ();
-
-  mub_top u_dut_a (
-      .i_clk      (dev_a.clk),
-      .i_rst_n    (dev_a.rst_n),
-      .i_psel     (dev_a.psel),
-      .i_penable  (dev_a.penable),
-      .i_pwrite   (dev_a.pwrite),
-      .i_paddr    (dev_a.paddr),
-      .i_pwdata   (dev_a.pwdata),
-      .i_pstrb    (dev_a.pstrb),
-      .i_pprot    (dev_a.pprot),
-      .o_prdata   (dev_a.prdata),
-      .o_pready   (dev_a.pready),
-      .o_pslverr  (dev_a.pslverr),
-      .o_irq      (dev_a.irq),
-      .i_tx_tvalid(dev_a.tx_tvalid),
-      .o_tx_tready(dev_a.tx_tready),
-      .i_tx_tdata (dev_a.tx_tdata),
-      .i_tx_tkeep (dev_a.tx_tkeep),
-      .i_tx_tlast (dev_a.tx_tlast),
-      .o_rx_tvalid(dev_a.rx_tvalid),
-      .i_rx_tready(dev_a.rx_tready),
-      .o_rx_tdata (dev_a.rx_tdata),
-      .o_rx_tkeep (dev_a.rx_tkeep),
-      .o_rx_tlast (dev_a.rx_tlast),
-      .o_rx_tuser (dev_a.rx_tuser),
-      .i_adc_re   (dev_a.adc_re),
-      .i_adc_im   (dev_a.adc_im),
-      .o_dac_valid(dev_a.dac_valid),
-      .o_dac_re   (dev_a.dac_re),
-      .o_dac_im   (dev_a.dac_im),
-      .o_gain     (dev_a.gain),
-      .o_ant_sel  (dev_a.ant_sel),
-      .o_rf_tx_en (dev_a.rf_tx_en),
-      .o_rf_rx_en (dev_a.rf_rx_en)
-  );
-
-  mub_top u_dut_b (
-      .i_clk      (dev_b.clk),
-      .i_rst_n    (dev_b.rst_n),
-      .i_psel     (dev_b.psel),
-      .i_penable  (dev_b.penable),
-      .i_pwrite   (dev_b.pwrite),
-      .i_paddr    (dev_b.paddr),
-      .i_pwdata   (dev_b.pwdata),
-      .i_pstrb    (dev_b.pstrb),
-      .i_pprot    (dev_b.pprot),
-      .o_prdata   (dev_b.prdata),
-      .o_pready   (dev_b.pready),
-      .o_pslverr  (dev_b.pslverr),
-      .o_irq      (dev_b.irq),
-      .i_tx_tvalid(dev_b.tx_tvalid),
-      .o_tx_tready(dev_b.tx_tready),
-      .i_tx_tdata (dev_b.tx_tdata),
-      .i_tx_tkeep (dev_b.tx_tkeep),
-      .i_tx_tlast (dev_b.tx_tlast),
-      .o_rx_tvalid(dev_b.rx_tvalid),
-      .i_rx_tready(dev_b.rx_tready),
-      .o_rx_tdata (dev_b.rx_tdata),
-      .o_rx_tkeep (dev_b.rx_tkeep),
-      .o_rx_tlast (dev_b.rx_tlast),
-      .o_rx_tuser (dev_b.rx_tuser),
-      .i_adc_re   (dev_b.adc_re),
-      .i_adc_im   (dev_b.adc_im),
-      .o_dac_valid(dev_b.dac_valid),
-      .o_dac_re   (dev_b.dac_re),
-      .o_dac_im   (dev_b.dac_im),
-      .o_gain     (dev_b.gain),
-      .o_ant_sel  (dev_b.ant_sel),
-      .o_rf_tx_en (dev_b.rf_tx_en),
-      .o_rf_rx_en (dev_b.rf_rx_en)
-  );
-
   // ===========================================================================
   // Settings from plusargs
   // ===========================================================================
-  longint unsigned seed;
-  string           test_name;
   string           vec_dir;
   string           vec_name;
   string           profile;
@@ -116,17 +30,12 @@ module tb_targets;
   string           record_dir;
   string           root_dir;
   int              frames;
-  real             ppm_a;
-  real             ppm_b;
-  real             clock_phase;
-  real             carrier_ratio;
   real             snr_db;
   real             ebn0_db;
   real             rms_limit_ps;
   real             p95_limit_ps;
   real             ber_limit;
   real             float_margin_db;
-  longint          max_cycles;
 
   // Offsets not given are drawn from the seed, up to 20 ppm either way.
   initial begin
@@ -145,7 +54,7 @@ module tb_targets;
     if (!$value$plusargs("frames=%d", frames)) frames = 1;
     if (!$value$plusargs("ppm_a=%f", ppm_a)) ppm_a = -20.0 + 40.0 * draw.uniform();
     if (!$value$plusargs("ppm_b=%f", ppm_b)) ppm_b = -20.0 + 40.0 * draw.uniform();
-    clock_phase = draw.uniform();
+    clock_skew_ns = 2.0 * CLOCK_PERIOD_NS * draw.uniform();
     if (!$value$plusargs("carrier_ratio=%f", carrier_ratio)) carrier_ratio = 8.0;
     if (!$value$plusargs("snr_db=%f", snr_db)) snr_db = -15.0;
     if (!$value$plusargs("ebn0_db=%f", ebn0_db)) ebn0_db = 10.0;
@@ -157,76 +66,17 @@ module tb_targets;
   end
 
   // ===========================================================================
-  // Clocks
-  // ===========================================================================
-  function automatic real period_for(real ppm);
-    return CLOCK_PERIOD_NS / (1.0 + ppm * 1.0e-6);
-  endfunction
-
-  initial begin
-    #0;
-    dev_a.clk_period = period_for(ppm_a);
-    dev_b.clk_period = period_for(ppm_b);
-    dev_a.clk_t0     = 5.0;
-    dev_b.clk_t0     = 5.0 + 2.0 * CLOCK_PERIOD_NS * clock_phase;
-  end
-
-  task automatic run_clock(virtual mub_tb_dev_if vif);
-    real             next;
-    longint unsigned n;
-    vif.clk = 1'b0;
-    n       = 0;
-    #1;
-    forever begin
-      next = vif.edge_time(n);
-      if (next > $realtime) #(next - $realtime);
-      vif.cycle = n;
-      vif.clk   = 1'b1;
-      next      = next + vif.clk_period / 2.0;
-      if (next > $realtime) #(next - $realtime);
-      vif.clk = 1'b0;
-      n++;
-    end
-  endtask
-
-  initial run_clock(dev_a);
-  initial run_clock(dev_b);
-
-  // ===========================================================================
   // Environment
   // ===========================================================================
   // Only the path from A to B carries a signal. A listens to nothing.
-  mub_tb_rng            rng;
   mub_tb_rng            chan_rng;
-  mub_tb_apb            apb            [DEVICES];
-  mub_tb_axis_src       src            [DEVICES];
-  mub_tb_axis_sink      sink           [DEVICES];
-  mub_tb_dac_mon        mon            [DEVICES];
-  mub_tb_mac            mac            [DEVICES];
-  mub_tb_rx_front       front          [DEVICES];
-  mub_tb_channel        channel;
-  virtual mub_tb_dev_if vifs           [DEVICES];
   real                  first_delay_ns;
 
   function automatic void build_env();
-    rng = new(seed);
-    for (int d = 0; d < DEVICES; d++) begin
-      string     name;
-      mub_tb_rng stream_rng[3];
-      name          = d == 0 ? "A" : "B";
-      stream_rng[0] = new(rng.next());
-      stream_rng[1] = new(rng.next());
-      stream_rng[2] = new(rng.next());
-      apb[d]        = new(name, vifs[d], stream_rng[0]);
-      src[d]        = new(name, vifs[d], stream_rng[1]);
-      sink[d]       = new(name, vifs[d], stream_rng[2]);
-      mon[d]        = new(name, vifs[d]);
-      mac[d]        = new(name, vifs[d], apb[d]);
-    end
-    chan_rng = new(rng.next());
-    channel  = new(mon[0], dev_a.clk_t0, dev_a.clk_period, chan_rng);
+    build_agents();
+    chan_rng = new_channel(1);
     front[0] = new("A", vifs[0], null);
-    front[1] = new("B", vifs[1], channel);
+    front[1] = new("B", vifs[1], channel[1]);
   endfunction
 
   // A fresh delay and fresh phases for every frame. The first path lies
@@ -237,32 +87,27 @@ module tb_targets;
     three_tap_db      = '{0.0, -3.0, -6.0};
     three_tap_samples = '{0.0, 3.0, 8.0};
     first_delay_ns    = 20.0 + 10.0 * chan_rng.uniform();
-    channel.clear_taps();
+    channel[1].clear_taps();
     case (profile)
       "first_path": begin
-        channel.add_tap(first_delay_ns, 0.5, 2.0 * PI * chan_rng.uniform());
-        channel.add_tap(first_delay_ns + 10.0, 1.0, 2.0 * PI * chan_rng.uniform());
-        channel.normalise();
+        channel[1].add_tap(first_delay_ns, 0.5, 2.0 * PI * chan_rng.uniform());
+        channel[1].add_tap(first_delay_ns + 10.0, 1.0, 2.0 * PI * chan_rng.uniform());
+        channel[1].normalise();
       end
       "three_tap": begin
         foreach (three_tap_db[i])
-        channel.add_tap(first_delay_ns + three_tap_samples[i] * SAMPLE_PERIOD_NS, $pow(
+        channel[1].add_tap(first_delay_ns + three_tap_samples[i] * SAMPLE_PERIOD_NS, $pow(
                         10.0, three_tap_db[i] / 20.0), 2.0 * PI * chan_rng.uniform());
-        channel.normalise();
+        channel[1].normalise();
       end
-      "single": channel.add_tap(first_delay_ns, 1.0, 2.0 * PI * chan_rng.uniform());
+      "single": channel[1].add_tap(first_delay_ns, 1.0, 2.0 * PI * chan_rng.uniform());
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown channel profile '%s'", profile);
       end
     endcase
-    channel.set_offsets(carrier_ratio * 0.9984, ppm_a, ppm_b);
+    set_channel_offsets(1);
   endfunction
-
-  task automatic wait_clock(int d);
-    if (d == 0) @(posedge dev_a.clk);
-    else @(posedge dev_b.clk);
-  endtask
 
   // ===========================================================================
   // Checkers
@@ -276,12 +121,7 @@ module tb_targets;
       wait_clock(1);
       while (sink[1].packets.size() > 0) begin
         pkt = sink[1].packets.pop_front();
-        if (!pkt.keep_ok) fail("B RX packet: TKEEP or TUSER pattern breaks the packet format");
-        if (pkt.tuser != (pkt.flags() != 0))
-          fail($sformatf("B RX packet: TUSER %0b with flags %h", pkt.tuser, pkt.flags()));
-        if (pkt.trailer[1][31:20] != 0 || pkt.trailer[2][31:29] != 0 || pkt.trailer[3][15:14] != 0)
-          fail("B RX packet: unlisted trailer bits set");
-        check_whole_or_flagged("B", pkt);
+        check_rx_format("B", pkt);
         rx_done_b.push_back(pkt);
       end
     end
@@ -299,54 +139,9 @@ module tb_targets;
     end
   endtask
 
-  task automatic watchdog();
-    forever begin
-      @(posedge dev_a.clk);
-      if (max_cycles > 0 && dev_a.cycle > max_cycles) begin
-        fail($sformatf("watchdog: %0d clocks passed", max_cycles));
-        $display("TEST FAILED");
-        $fatal(1, "watchdog");
-      end
-    end
-  endtask
-
   // ===========================================================================
   // Common steps
   // ===========================================================================
-  task automatic init_ports(int d);
-    virtual mub_tb_dev_if vif;
-    vif           = vifs[d];
-    vif.rst_n     = 1'b0;
-    vif.psel      = 1'b0;
-    vif.penable   = 1'b0;
-    vif.pwrite    = 1'b0;
-    vif.paddr     = '0;
-    vif.pwdata    = '0;
-    vif.pstrb     = '0;
-    vif.pprot     = '0;
-    vif.tx_tvalid = 1'b0;
-    vif.tx_tdata  = '0;
-    vif.tx_tkeep  = '0;
-    vif.tx_tlast  = 1'b0;
-    vif.rx_tready = 1'b0;
-    vif.adc_re    = '0;
-    vif.adc_im    = '0;
-  endtask
-
-  task automatic reset_device(int d, int clocks);
-    set_reset(d, 1'b0);
-    repeat (clocks) wait_clock(d);
-    set_reset(d, 1'b1);
-    wait_clock(d);
-    mac[d].reset_model();
-  endtask
-
-  // A non-blocking write through the interface array fails in Verilator 5.052
-  task automatic set_reset(int d, logic value);
-    if (d == 0) dev_a.rst_n <= value;
-    else dev_b.rst_n <= value;
-  endtask
-
   function automatic int bits_per_block(int rate);
     case (rate)
       0:       return 24;
@@ -498,9 +293,9 @@ module tb_targets;
     fake.samples_seen = longint'(count);
     fake.last_active  = longint'(count) - 1;
     path              = new(fake, 0.0, dev_a.clk_period, chan_rng);
-    path.tap_delay    = channel.tap_delay;
-    path.tap_re       = channel.tap_re;
-    path.tap_im       = channel.tap_im;
+    path.tap_delay    = channel[1].tap_delay;
+    path.tap_re       = channel[1].tap_re;
+    path.tap_im       = channel[1].tap_im;
     ts                = dev_a.clk_period / 3.0;
     offset            = chan_rng.uniform();
     sum               = 0.0;
@@ -554,8 +349,8 @@ module tb_targets;
       prepare_receiver(vec);
       draw_channel();
       power               = section_power(vec, 0);
-      channel.noise_on    = 1'b1;
-      channel.noise_sigma = $sqrt(power / $pow(10.0, snr_db / 10.0) / 2.0);
+      channel[1].noise_on    = 1'b1;
+      channel[1].noise_sigma = $sqrt(power / $pow(10.0, snr_db / 10.0) / 2.0);
       send_frame(f, vec, frame, pkt);
       if (pkt == null) continue;
 
@@ -581,7 +376,7 @@ module tb_targets;
       end
       // the estimate stands whatever the payload's CRC-32 gave
       if (profile == "single" && (pkt.flags() & 16'h0070) == 0)
-        check_estimate(apb[1], channel, $sformatf("frame %0d", f), mac[1].active.n_cir);
+        check_estimate(apb[1], channel[1], $sformatf("frame %0d", f), mac[1].active.n_cir);
       error_units = real'(time_diff(reported, 40'(longint'($floor(truth))))) -
           (truth - $floor(truth));
       errors_ps.push_back(error_units * TIME_UNIT_PS);
@@ -675,8 +470,8 @@ module tb_targets;
       power = section_power(vec, vec.sfd_offset + BLOCK_SAMPLES * header_blocks(vec.mhr_len));
       noise_var = power * real'(BLOCK_SAMPLES) / real'(bits_per_block(vec.rate)) /
           $pow(10.0, ebn0_db / 10.0);
-      channel.noise_on = 1'b1;
-      channel.noise_sigma = $sqrt(noise_var / 2.0);
+      channel[1].noise_on = 1'b1;
+      channel[1].noise_sigma = $sqrt(noise_var / 2.0);
       if (record_fd != 0) front[1].dump_to($sformatf("%s/frame_%0d.adc", record_dir, f));
       send_frame(f, vec, frame, pkt);
       if (record_fd != 0) begin
@@ -837,30 +632,14 @@ module tb_targets;
   // Main sequence
   // ===========================================================================
   initial begin
-    vifs[0] = dev_a;
-    vifs[1] = dev_b;
-    init_ports(0);
-    init_ports(1);
-    #2;
-    build_env();
+    start_bench();
     fork
-      mon[0].run();
-      mon[1].run();
-      sink[0].run();
-      sink[1].run();
-      front[0].run();
-      front[1].run();
       frame_end_watch();
       rx_checker();
-      watchdog();
+      if (max_cycles > 0) watchdog();
     join_none
 
-    reset_device(0, 8);
-    fork
-      reset_device(1, 8);
-    join_none
-    repeat (20) @(posedge dev_a.clk);
-    note($sformatf("test %s, seed %0d", test_name, seed));
+    start_devices();
 
     case (test_name)
       "timestamp": test_timestamp();
@@ -872,13 +651,7 @@ module tb_targets;
     report_estimates();
     if (mac[0].expected.size() != 0)
       fail($sformatf("%0d TX commands without a status record", mac[0].expected.size()));
-    if (error_count == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", error_count);
-    end
+    finish_test();
   end
 
 endmodule

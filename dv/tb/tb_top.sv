@@ -10,199 +10,47 @@ module tb_top;
   import mub_tb_regs_pkg::*;
   import mub_tb_pkg::*;
 
-  localparam int DEVICES = 2;
-
-  // ===========================================================================
-  // Devices
-  // ===========================================================================
-  mub_tb_dev_if dev_a ();
-  mub_tb_dev_if dev_b ();
-
-  mub_top u_dut_a (
-    .i_clk       (dev_a.clk),
-    .i_rst_n     (dev_a.rst_n),
-    .i_psel      (dev_a.psel),
-    .i_penable   (dev_a.penable),
-    .i_pwrite    (dev_a.pwrite),
-    .i_paddr     (dev_a.paddr),
-    .i_pwdata    (dev_a.pwdata),
-    .i_pstrb     (dev_a.pstrb),
-    .i_pprot     (dev_a.pprot),
-    .o_prdata    (dev_a.prdata),
-    .o_pready    (dev_a.pready),
-    .o_pslverr   (dev_a.pslverr),
-    .o_irq       (dev_a.irq),
-    .i_tx_tvalid (dev_a.tx_tvalid),
-    .o_tx_tready (dev_a.tx_tready),
-    .i_tx_tdata  (dev_a.tx_tdata),
-    .i_tx_tkeep  (dev_a.tx_tkeep),
-    .i_tx_tlast  (dev_a.tx_tlast),
-    .o_rx_tvalid (dev_a.rx_tvalid),
-    .i_rx_tready (dev_a.rx_tready),
-    .o_rx_tdata  (dev_a.rx_tdata),
-    .o_rx_tkeep  (dev_a.rx_tkeep),
-    .o_rx_tlast  (dev_a.rx_tlast),
-    .o_rx_tuser  (dev_a.rx_tuser),
-    .i_adc_re    (dev_a.adc_re),
-    .i_adc_im    (dev_a.adc_im),
-    .o_dac_valid (dev_a.dac_valid),
-    .o_dac_re    (dev_a.dac_re),
-    .o_dac_im    (dev_a.dac_im),
-    .o_gain      (dev_a.gain),
-    .o_ant_sel   (dev_a.ant_sel),
-    .o_rf_tx_en  (dev_a.rf_tx_en),
-    .o_rf_rx_en  (dev_a.rf_rx_en)
-  );
-
-  mub_top u_dut_b (
-    .i_clk       (dev_b.clk),
-    .i_rst_n     (dev_b.rst_n),
-    .i_psel      (dev_b.psel),
-    .i_penable   (dev_b.penable),
-    .i_pwrite    (dev_b.pwrite),
-    .i_paddr     (dev_b.paddr),
-    .i_pwdata    (dev_b.pwdata),
-    .i_pstrb     (dev_b.pstrb),
-    .i_pprot     (dev_b.pprot),
-    .o_prdata    (dev_b.prdata),
-    .o_pready    (dev_b.pready),
-    .o_pslverr   (dev_b.pslverr),
-    .o_irq       (dev_b.irq),
-    .i_tx_tvalid (dev_b.tx_tvalid),
-    .o_tx_tready (dev_b.tx_tready),
-    .i_tx_tdata  (dev_b.tx_tdata),
-    .i_tx_tkeep  (dev_b.tx_tkeep),
-    .i_tx_tlast  (dev_b.tx_tlast),
-    .o_rx_tvalid (dev_b.rx_tvalid),
-    .i_rx_tready (dev_b.rx_tready),
-    .o_rx_tdata  (dev_b.rx_tdata),
-    .o_rx_tkeep  (dev_b.rx_tkeep),
-    .o_rx_tlast  (dev_b.rx_tlast),
-    .o_rx_tuser  (dev_b.rx_tuser),
-    .i_adc_re    (dev_b.adc_re),
-    .i_adc_im    (dev_b.adc_im),
-    .o_dac_valid (dev_b.dac_valid),
-    .o_dac_re    (dev_b.dac_re),
-    .o_dac_im    (dev_b.dac_im),
-    .o_gain      (dev_b.gain),
-    .o_ant_sel   (dev_b.ant_sel),
-    .o_rf_tx_en  (dev_b.rf_tx_en),
-    .o_rf_rx_en  (dev_b.rf_rx_en)
-  );
+  `include "mub_tb_bench.svh"
 
   // ===========================================================================
   // Settings from plusargs
   // ===========================================================================
-  longint unsigned seed;
-  string           test_name;
   string           vec_dir;
   string           vec_list;
-  real             ppm_a;
-  real             ppm_b;
-  real             carrier_ratio;
   real             delay_ns;
   real             snr_db;
   bit              use_snr;
   int              taps;
   real             decay_ns;
-  longint          max_cycles;
   bit              use_channel;
   string           cover_list;
   string           profile;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    read_bench_settings();
     if (!$value$plusargs("vec_dir=%s", vec_dir)) vec_dir = ".";
     if (!$value$plusargs("vecs=%s", vec_list)) vec_list = "";
-    if (!$value$plusargs("ppm_a=%f", ppm_a)) ppm_a = 0.0;
-    if (!$value$plusargs("ppm_b=%f", ppm_b)) ppm_b = 0.0;
-    if (!$value$plusargs("carrier_ratio=%f", carrier_ratio)) carrier_ratio = 8.0;
     if (!$value$plusargs("delay_ns=%f", delay_ns)) delay_ns = -1.0;
     use_snr = $value$plusargs("snr_db=%f", snr_db);
     if (!$value$plusargs("taps=%d", taps)) taps = 1;
     if (!$value$plusargs("decay_ns=%f", decay_ns)) decay_ns = 5.0;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
     if (!$value$plusargs("channel=%d", use_channel)) use_channel = 1'b0;
     if (!$value$plusargs("cover=%s", cover_list)) cover_list = "";
     if (!$value$plusargs("profile=%s", profile)) profile = "";
   end
 
   // ===========================================================================
-  // Clocks
-  // ===========================================================================
-  // Edges are placed from ideal real instants, so the mean period keeps its
-  // ppm offset although each edge is rounded to the time precision.
-  function automatic real period_for(real ppm);
-    return CLOCK_PERIOD_NS / (1.0 + ppm * 1.0e-6);
-  endfunction
-
-  initial begin
-    #0;
-    dev_a.clk_period = period_for(ppm_a);
-    dev_b.clk_period = period_for(ppm_b);
-    dev_a.clk_t0     = 5.0;
-    dev_b.clk_t0     = 5.0 + 2.0 * CLOCK_PERIOD_NS * real'(seed % 1000) / 1000.0;
-  end
-
-  task automatic run_clock(virtual mub_tb_dev_if vif);
-    real             next;
-    longint unsigned n;
-    vif.clk = 1'b0;
-    n       = 0;
-    #1;
-    forever begin
-      next = vif.edge_time(n);
-      if (next > $realtime) #(next - $realtime);
-      vif.cycle = n;
-      vif.clk   = 1'b1;
-      next      = next + vif.clk_period / 2.0;
-      if (next > $realtime) #(next - $realtime);
-      vif.clk = 1'b0;
-      n++;
-    end
-  endtask
-
-  initial run_clock(dev_a);
-  initial run_clock(dev_b);
-
-  // ===========================================================================
   // Environment
   // ===========================================================================
-  mub_tb_rng        rng;
-  mub_tb_apb        apb      [DEVICES];
-  mub_tb_axis_src   src      [DEVICES];
-  mub_tb_axis_sink  sink     [DEVICES];
-  mub_tb_dac_mon    mon      [DEVICES];
-  mub_tb_mac        mac      [DEVICES];
-  mub_tb_channel    channel  [DEVICES];
-  mub_tb_rx_front   front    [DEVICES];
-  virtual mub_tb_dev_if vifs [DEVICES];
-  logic [5:0]       gain_in_reset [DEVICES];
-
   function automatic void build_env();
-    rng     = new(seed);
-    for (int d = 0; d < DEVICES; d++) begin
-      string     name;
-      mub_tb_rng stream_rng[3];
-      name    = d == 0 ? "A" : "B";
-      stream_rng[0] = new(rng.next());
-      stream_rng[1] = new(rng.next());
-      stream_rng[2] = new(rng.next());
-      apb[d]  = new(name, vifs[d], stream_rng[0]);
-      src[d]  = new(name, vifs[d], stream_rng[1]);
-      sink[d] = new(name, vifs[d], stream_rng[2]);
-      mon[d]  = new(name, vifs[d]);
-      mac[d]  = new(name, vifs[d], apb[d]);
-    end
+    build_agents();
 
     // channel d carries the other device's DAC to device d's ADC
     for (int d = 0; d < DEVICES; d++) begin
       mub_tb_rng ch_rng;
       real       first;
       string     dump_path;
-      ch_rng     = new(rng.next());
-      channel[d] = new(mon[1-d], vifs[1-d].clk_t0, vifs[1-d].clk_period, ch_rng);
+      ch_rng     = new_channel(d);
       first      = delay_ns >= 0.0 ? delay_ns : 20.0 + 10.0 * ch_rng.uniform();
       if (profile == "first_path") begin
         // weak first path 6 dB below and 10 ns ahead of the strongest
@@ -216,8 +64,7 @@ module tb_top;
       end else begin
         channel[d].exponential(taps, first, 2.0, decay_ns);
       end
-      channel[d].set_offsets(carrier_ratio * 0.9984, d == 1 ? ppm_a : ppm_b,
-                             d == 1 ? ppm_b : ppm_a);
+      set_channel_offsets(d);
       if (use_snr) channel[d].set_snr(snr_db);
       if (use_channel)
         foreach (channel[d].tap_delay[t])
@@ -230,60 +77,10 @@ module tb_top;
     end
   endfunction
 
-  // Clock waits name the interface instances. Verilator 5.052 stopped on a
-  // null handle when forked module tasks waited through a virtual interface
-  // variable.
-  task automatic wait_clock(int d);
-    if (d == 0) @(posedge dev_a.clk);
-    else @(posedge dev_b.clk);
-  endtask
-
-  function automatic string name_of(int d);
-    return d == 0 ? "A" : "B";
-  endfunction
 
   // ===========================================================================
   // Checkers run in every test
   // ===========================================================================
-  // Ports stay closed while reset is low and in the clock in which it rises.
-  task automatic reset_checker(int d);
-    virtual mub_tb_dev_if vif;
-    bit                   rst_prev;
-    bit                   have_gain;
-    vif       = vifs[d];
-    rst_prev  = 1'b1;
-    have_gain = 1'b0;
-    forever begin
-      wait_clock(d);
-
-      // the first clock of a synchronous reset still shows the old state
-      if (!vif.rst_n && rst_prev) begin
-        rst_prev = 1'b0;
-        continue;
-      end
-      if (!vif.rst_n || !rst_prev) begin
-        if (vif.pready !== 1'b0) fail($sformatf("%s: PREADY not low in reset", name_of(d)));
-        if (vif.tx_tready !== 1'b0) fail($sformatf("%s: TX TREADY not low in reset", name_of(d)));
-        if (vif.rx_tvalid !== 1'b0) fail($sformatf("%s: RX TVALID not low in reset", name_of(d)));
-        if (vif.irq !== 1'b0) fail($sformatf("%s: IRQ not low in reset", name_of(d)));
-        if (vif.rf_tx_en !== 1'b0) fail($sformatf("%s: RF TX enable not low in reset", name_of(d)));
-        if (vif.rf_rx_en !== 1'b0) fail($sformatf("%s: RF RX enable not low in reset", name_of(d)));
-        if (!vif.rst_n && $isunknown(vif.gain))
-          fail($sformatf("%s: gain word unknown in reset", name_of(d)));
-        if (!vif.rst_n) begin
-          if (!have_gain) begin
-            gain_in_reset[d] = vif.gain;
-            have_gain        = 1'b1;
-          end else if (vif.gain !== gain_in_reset[d]) begin
-            fail($sformatf("%s: gain word %0d in reset, earlier %0d", name_of(d), vif.gain,
-                           gain_in_reset[d]));
-          end
-        end
-      end
-      rst_prev = vif.rst_n;
-    end
-  endtask
-
   // Every RX packet is whole with good checks, or flagged.
   task automatic rx_checker(int d, ref mub_tb_rx_pkt checked[$]);
     mub_tb_rx_pkt pkt;
@@ -293,28 +90,14 @@ module tb_top;
         pkt = sink[d].packets.pop_front();
         cover_hit($sformatf("rx_rate_%0d", pkt.rate()));
         for (int f = 0; f < 7; f++) if (pkt.flags()[f]) cover_hit($sformatf("rx_flag_%0d", f));
-        if (!pkt.keep_ok)
-          fail($sformatf("%s RX packet: TKEEP or TUSER pattern breaks the packet format",
-                         name_of(d)));
-        if (pkt.tuser != (pkt.flags() != 0))
-          fail($sformatf("%s RX packet: TUSER %0b with flags %h", name_of(d), pkt.tuser,
-                         pkt.flags()));
-        if (pkt.flags() == 0) begin
-          if (pkt.rate() > 5 || pkt.mhr_len() > 16 || pkt.payload_len() > 1500)
-            fail($sformatf("%s RX packet: unflagged trailer with invalid header fields",
-                           name_of(d)));
-          if (pkt.octets.size() != pkt.mhr_len() + pkt.payload_len())
-            fail($sformatf("%s RX packet: %0d octets, header says %0d + %0d, no flag",
-                           name_of(d), pkt.octets.size(), pkt.mhr_len(), pkt.payload_len()));
-        end
+        check_rx_format(name_of(d), pkt);
+
         // a frame lasts at most about 790,000 clocks before its packet ends
         if (!mac[d].generation_in_force(pkt.generation(),
                                         pkt.end_cycle > 800_000 ? pkt.end_cycle - 800_000 : 0,
                                         pkt.end_cycle))
           fail($sformatf("%s RX packet: generation %0d was not in force during the frame",
                          name_of(d), pkt.generation()));
-        if (pkt.trailer[1][31:20] != 0 || pkt.trailer[2][31:29] != 0 || pkt.trailer[3][15:14] != 0)
-          fail($sformatf("%s RX packet: unlisted trailer bits set", name_of(d)));
         checked.push_back(pkt);
       end
     end
@@ -337,48 +120,9 @@ module tb_top;
     end
   endtask
 
-  task automatic watchdog();
-    forever begin
-      @(posedge dev_a.clk);
-      if (dev_a.cycle > max_cycles) begin
-        fail($sformatf("watchdog: %0d clocks passed", max_cycles));
-        $display("TEST FAILED");
-        $fatal(1, "watchdog");
-      end
-    end
-  endtask
-
   // ===========================================================================
   // Common steps
   // ===========================================================================
-  task automatic init_ports(int d);
-    virtual mub_tb_dev_if vif;
-    vif           = vifs[d];
-    vif.rst_n     = 1'b0;
-    vif.psel      = 1'b0;
-    vif.penable   = 1'b0;
-    vif.pwrite    = 1'b0;
-    vif.paddr     = '0;
-    vif.pwdata    = '0;
-    vif.pstrb     = '0;
-    vif.pprot     = '0;
-    vif.tx_tvalid = 1'b0;
-    vif.tx_tdata  = '0;
-    vif.tx_tkeep  = '0;
-    vif.tx_tlast  = 1'b0;
-    vif.rx_tready = 1'b0;
-    vif.adc_re    = '0;
-    vif.adc_im    = '0;
-  endtask
-
-  task automatic reset_device(int d, int clocks);
-    vifs[d].rst_n <= 1'b0;
-    repeat (clocks) wait_clock(d);
-    vifs[d].rst_n <= 1'b1;
-    wait_clock(d);
-    mac[d].reset_model();
-  endtask
-
   task automatic configure(int d, int rate, int mhr_len, int n_rep, int antenna = 0);
     mac[d].shadow.rate           = rate;
     mac[d].shadow.mhr_len        = mhr_len;
@@ -1174,21 +918,10 @@ module tb_top;
   // Main sequence
   // ===========================================================================
   initial begin
-    vifs[0] = dev_a;
-    vifs[1] = dev_b;
-    init_ports(0);
-    init_ports(1);
-    #2;
-    build_env();
+    start_bench();
     fork
-      mon[0].run();
-      sink[0].run();
-      front[0].run();
       reset_checker(0);
       frame_end_watch(0);
-      mon[1].run();
-      sink[1].run();
-      front[1].run();
       reset_checker(1);
       frame_end_watch(1);
       rx_checker(0, rx_done_a);
@@ -1196,12 +929,7 @@ module tb_top;
       watchdog();
     join_none
 
-    reset_device(0, 8);
-    fork
-      reset_device(1, 8);
-    join_none
-    repeat (20) @(posedge dev_a.clk);
-    note($sformatf("test %s, seed %0d", test_name, seed));
+    start_devices();
 
     case (test_name)
       "tx_vectors":        test_tx_vectors();
@@ -1234,13 +962,7 @@ module tb_top;
     report_cover();
     report_estimates();
     check_cover(cover_list);
-    if (error_count == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", error_count);
-    end
+    finish_test();
   end
 
 endmodule
