@@ -131,6 +131,42 @@ extraction refuses a route with violations, so these units are timed on
 wires estimated from their placement (syn/layout_estimate.tcl), which is
 not a sign-off figure.
 
+3.1 Final RTL
+-------------
+
+The RTL of the host, estimate, acquisition, first-path and rake units
+changed after commit 90adc78. make pnr was run again on commit 12cb541,
+whose RTL is the final one, with the settings of section 2. The results
+are given in the following table (placed cells, die side in um, router
+violations, slack in ps, flow and check times in s).
+
+========  =======  ======  ==========  ==========================  ========  ===========
+Unit      Placed   Die     Router      Setup WC, hold WC,          Flow      Equivalence
+          cells            violations  setup BC, hold BC           time      (time)
+========  =======  ======  ==========  ==========================  ========  ===========
+mub_host  9,385    57.4    0           656.2, 34.8, 906.8, 7.7     78        equal (7)
+mub_fe    10,875   60.5    0           1,496.7, 35.2, 1,787.9,     84        equal (16)
+                                       5.4
+mub_fp    53,595   135.6   0           1,366.9, 35.9, 1,734.4,     193       equal (210)
+                                       7.7
+mub_cir   53,589   180.7   2,358       1,314.7e, 38.8e, 1,702.3e,  285       equal (20)
+                                       7.2e
+mub_acq   70,907   224.1   1,447       663.8e, 21.6e, 1,406.9e,    241       equal (50)
+                                       6.7e
+mub_rake  118,352  255.2   703         190.8, 32.7, 1,165.4, 8.5   351       equal (69)
+========  =======  ======  ==========  ==========================  ========  ===========
+
+mub_host, mub_fe and mub_fp meet every requirement of the release on the
+final RTL. The RTL of mub_rx and mub_tx did not change, so their rows of
+section 3 stand. The final mub_rake no longer routes clean. At the 30%
+core of section 2 its route stopped with nets left unrouted and 544
+violations, and a second attempt at 25% routed every net but left the 703
+violations of the table. A third attempt on mub_rx and mub_tx, at a 30%
+core, left 598 and 782 violations, more than their first attempts, so
+section 2 keeps 40% for them. The netlist checks of section 5 passed again
+on the final RTL's synthesized mub_top (top_regs in 9 s, the start from X
+in 6 s).
+
 4 Equivalence
 =============
 
@@ -252,11 +288,13 @@ macro or another view of this one, which is a change of the RAM wrapper.
 
 The following misses of make pnr are open, each with its reason.
 
-- Four units with memory macros do not route clean after two attempts
-  each (mub_rx 96, mub_tx 180, mub_cir 1,649 and mub_acq 1,361 router
-  violations), because the router leaves spacing and short violations at
-  the pin edges of the register-file macros (section 6).
-- For the same four units no slack from extracted wires exists, because
+- Five units with memory macros do not route clean after two attempts
+  each on the final RTL (mub_rx 96, mub_tx 180, mub_cir 2,358, mub_acq
+  1,447 and mub_rake 703 router violations), because the router leaves
+  spacing and short violations at the pin edges of the register-file
+  macros (sections 3.1 and 6).
+- For mub_rx, mub_tx, mub_cir and mub_acq no slack from extracted wires
+  exists, because
   the extraction refuses a route with shorts. Their slack on
   placement-estimated wires is positive at both corners, which is no
   sign-off.
@@ -275,7 +313,8 @@ The following steps were not run:
   (section 1), so the wires between units are not timed, and the unit
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
-* the layout flow with a second seed, or a third attempt on any unit;
+* the layout flow with a second seed, or a third attempt on any unit but
+  mub_rx and mub_tx (section 3.1);
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
 * the equivalence of the synthesized netlist of mub_top against the RTL
