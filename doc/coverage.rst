@@ -93,52 +93,45 @@ known.
 4 Results
 =========
 
-The figures below were measured with ``make coverage`` on 20 December
-2026, in a run started at 09:41 UTC, and judged again with ``make
-coverage-report`` once the exclusion list held its present entries. The
-RTL was commit 5359da4 (09:17 UTC) with the uncommitted changes then
-present in the working tree in acq, cir, fp, rake and rx, so the figures
-describe work in progress. The first
-seed of every entry was run, and every seed of an entry with a known
-issue, which is 134 runs of 130 entries. The target took 21 minutes with
-three job slots on the shared 8-core machine at a load average near 80,
-and 40 minutes when every bench was built from scratch. It has not been
-timed on an idle machine.
+The figures below were measured by ``make coverage`` as part of a CI run
+(.ci/run) from a fresh clone of commit 0364a2d on 20 December 2026, with
+eight job slots on a shared 8-core machine. The first seed of every entry
+of the lists unit_acq, unit_cir, unit_fe, unit_fp, unit_host, unit_rake,
+unit_rx, unit_tx, top and integ was run, 156 runs in all, and every run
+passed. The target took about 16 minutes.
 
 Coverage by unit, after exclusions, is given in the following table.
 
 =========  ================  ========  ================  ==========
 Unit       Lines hit/total   Line %    Branches hit/all  Branch %
 =========  ================  ========  ================  ==========
-acq        845/880           96.0      315/351           89.7
-cir        574/574           100.0     194/195           99.5
+acq        843/875           96.3      287/306           93.8
+cir        624/624           100.0     206/207           99.5
 common     4/4               100.0     2/2               100.0
 fe         425/426           99.8      302/303           99.7
-fp         201/201           100.0     59/59             100.0
-host       454/455           99.8      179/180           99.4
-rake       477/479           99.6      194/196           99.0
+fp         205/205           100.0     59/59             100.0
+host       484/485           99.8      193/194           99.5
+rake       669/676           99.0      270/276           97.8
 rx         683/683           100.0     266/274           97.1
 tx         629/633           99.4      238/239           99.6
-Total      4292/4335         99.0      1749/1799         97.2
+Total      4566/4611         99.0      1823/1860         98.0
 =========  ================  ========  ================  ==========
 
-Without exclusions the totals are 4301/4374 lines (98.3%) and 1758/1845
-branches (95.3%). Every cover point listed by an entry of top.yaml was
-hit. The target still failed, for the reasons given in section 5.
+Without exclusions the totals are 4575/4650 lines (98.4%) and 1832/1906
+branches (96.1%). Every cover point listed by an entry of top.yaml was
+hit, and the target passed.
 
 4.1 Below 90 percent
 --------------------
 
-The only unit under 90% is acq at 89.7% of its branches, and the only
-file is rtl/acq/mub_acq_freq.sv at 89.7% of its lines and 82.4% of its
-branches. Its missed points are given in the following table. They are
-gaps of the tests, not unreachable code, and none of them is excluded.
+The only file under 90% is rtl/acq/mub_acq_freq.sv at 89.6% of its
+branches (92.7% of its lines). Its missed points are given in the
+following table. They are gaps of the tests, not unreachable code, and
+none of them is excluded.
 
 ==================  ===========================================================
 Lines               Not reached because
 ==================  ===========================================================
-303 to 310, 436     The refinement count never passed 24 in any run. A
-                    received frame with a longer preamble should reach them.
 415 to 417          No test has a coarse offset beyond the 560 kHz limit, so
                     the reject path never runs.
 443 to 446          The refined frequency word never saturated.
@@ -148,23 +141,19 @@ Lines               Not reached because
 504 to 507          The drift rate never saturated.
 ==================  ===========================================================
 
+The other points not hit are listed by the target at the end of its
+report. They include the drift and centre saturation of
+rtl/rake/mub_rake_center.sv (reached only beyond about 1,950 ppm) and
+four branches of the acquisition control.
+
 5 Failures and gaps
 ===================
 
-The run failed on the following, each also reported to the unit's owner:
-
-* acq_noise seed 1 fails on the working-tree acq (no false alarm at three
-  times the noise mean), and passed on the acq built at 09:05.
-* acq_basic_randinit seed 3 fails on a pair's sign decision at -15 dB.
-  Verilator's random stream differs from the simulator's, so this is a
-  frame the simulator has not run.
-
-* rtl/common/mub_ram_1p.sv was instantiated by no unit, so no bench built
-  it. The one-port wrapper has since been removed from the design.
-
-The two acquisition runs are listed in dv/coverage/known_issues.txt, so
-they add no data and do not fail the target, and both stay open as
-receive-path issues.
+No run failed, and dv/coverage/known_issues.txt lists no run. The two
+acquisition runs that once failed under the coverage simulator only
+(acq_noise seed 1 and acq_basic_randinit seed 3) were traced to a test
+expectation and a design fault of the acquisition pair centring, and
+both were fixed (acquisition unit description).
 
 The following were not run or are not measured:
 
