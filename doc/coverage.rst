@@ -94,38 +94,38 @@ known.
 =========
 
 The figures below were measured by ``make coverage`` as part of a CI run
-(.ci/run) from a fresh clone of commit 0364a2d on 20 December 2026, with
+(.ci/run) from a fresh clone of commit b63d631 on 20 December 2026, with
 eight job slots on a shared 8-core machine. The first seed of every entry
 of the lists unit_acq, unit_cir, unit_fe, unit_fp, unit_host, unit_rake,
 unit_rx, unit_tx, top and integ was run, 156 runs in all, and every run
-passed. The target took about 16 minutes.
+passed. The target took about 18 minutes.
 
 Coverage by unit, after exclusions, is given in the following table.
 
 =========  ================  ========  ================  ==========
 Unit       Lines hit/total   Line %    Branches hit/all  Branch %
 =========  ================  ========  ================  ==========
-acq        843/875           96.3      287/306           93.8
+acq        844/875           96.5      288/306           94.1
 cir        624/624           100.0     206/207           99.5
 common     4/4               100.0     2/2               100.0
 fe         425/426           99.8      302/303           99.7
 fp         205/205           100.0     59/59             100.0
 host       484/485           99.8      193/194           99.5
-rake       669/676           99.0      270/276           97.8
+rake       670/676           99.1      271/276           98.2
 rx         683/683           100.0     266/274           97.1
-tx         629/633           99.4      238/239           99.6
-Total      4566/4611         99.0      1823/1860         98.0
+tx         626/633           98.9      237/239           99.2
+Total      4565/4611         99.0      1824/1860         98.1
 =========  ================  ========  ================  ==========
 
-Without exclusions the totals are 4575/4650 lines (98.4%) and 1832/1906
-branches (96.1%). Every cover point listed by an entry of top.yaml was
+Without exclusions the totals are 4574/4650 lines (98.4%) and 1833/1906
+branches (96.2%). Every cover point listed by an entry of top.yaml was
 hit, and the target passed.
 
-4.1 Below 90 percent
---------------------
+4.1 Lowest file
+--------------
 
-The only file under 90% is rtl/acq/mub_acq_freq.sv at 89.6% of its
-branches (92.7% of its lines). Its missed points are given in the
+No file is under 90%. The lowest is rtl/acq/mub_acq_freq.sv at 90.4% of
+its branches (93.1% of its lines). Its missed points are given in the
 following table. They are gaps of the tests, not unreachable code, and
 none of them is excluded.
 
@@ -135,9 +135,8 @@ Lines               Not reached because
 415 to 417          No test has a coarse offset beyond the 560 kHz limit, so
                     the reject path never runs.
 443 to 446          The refined frequency word never saturated.
-479 to 484, 486,    Only carrier-ratio settings of 6 or less, 13 and 16 reach
-487                 this table in the tests, so the items for 7 to 12, 14
-                    and 15 are never selected.
+479, 480, 482 to    The tests use only a few carrier-ratio settings, so the
+484, 486, 487       items of this table for the others are never selected.
 504 to 507          The drift rate never saturated.
 ==================  ===========================================================
 
