@@ -14,6 +14,12 @@ TS_FRAMES        ?= 10
 TS_MP_RUNS       ?= 30
 TS_MP_FRAMES     ?= 10
 
+# Timestamp against fixed clock offsets of A and B (ppm): 100 frames per pair,
+# as 10 runs of 10 on the same seeds
+TS_OFF_RUNS      ?= 10
+TS_OFF_FRAMES    ?= 10
+TS_OFFSETS       ?= -20:+20,0:0,+20:-20
+
 # BER: points around both receivers' crossings, RUNS x FRAMES each, at most
 # three simulations at a time
 BER_POINTS       ?= qpsk:6.5,7,7.5,8,8.5,9;16qam:10.5,11,11.5,12,12.5,13
@@ -24,9 +30,9 @@ BER_JOBS         ?= 3
 
 RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeout $(TARGET_TIMEOUT)
 
-.PHONY: targets target-ts target-ts-multipath target-ber
+.PHONY: targets target-ts target-ts-multipath target-ts-offset target-ber
 
-targets: target-ts target-ts-multipath target-ber
+targets: target-ts target-ts-multipath target-ts-offset target-ber
 
 # ------------------------------------------------------------------------------
 # Timestamp error
@@ -61,6 +67,25 @@ target-ts-multipath:
 	  echo $$? > $(TARGET_BUILD)/ts_multipath/runs.status
 	$(call score_timestamps,$(TARGET_BUILD)/ts_multipath,target_ts_multipath,p95,$(shell echo $$(($(TS_MP_RUNS) * $(TS_MP_FRAMES)))))
 	@test "$$(cat $(TARGET_BUILD)/ts_multipath/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
+
+# Each offset pair is scored on its own. Entry names carry the pair, with m
+# and p for the signs (target_ts_offset_am20_bp20).
+target-ts-offset:
+	rm -rf $(TARGET_BUILD)/ts_offset
+	$(PYTHON) dv/scripts/target_runs.py timestamp --name target_ts_offset --runs $(TS_OFF_RUNS) \
+	  --frames $(TS_OFF_FRAMES) --first-seed 4001 --profile single --snr-db -15 \
+	  --offsets='$(TS_OFFSETS)' --out $(TARGET_BUILD)/ts_offset/runs.yaml
+	$(RUN_TESTS) --lists $(TARGET_BUILD)/ts_offset/runs.yaml --build $(TARGET_BUILD)/ts_offset; \
+	  echo $$? > $(TARGET_BUILD)/ts_offset/runs.status
+	@status=0; for pair in $$(echo '$(TS_OFFSETS)' | tr ',' ' '); do \
+	  tag=$$(echo $$pair | sed 's/-/m/g; s/+/p/g; s/^/a/; s/:/_b/'); \
+	  out=$(TARGET_BUILD)/ts_offset/ts_$$tag.csv; \
+	  cat $(TARGET_BUILD)/ts_offset/target_ts_offset_$${tag}_s*/ts.csv > $$out 2>/dev/null; \
+	  echo "offsets A:B $$pair ppm:"; \
+	  $(PYTHON) dv/scripts/ts_score.py --check rms --frames $$(($(TS_OFF_RUNS) * $(TS_OFF_FRAMES))) $$out \
+	    || status=1; \
+	done; exit $$status
+	@test "$$(cat $(TARGET_BUILD)/ts_offset/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
 
 # ------------------------------------------------------------------------------
 # Fixed-point BER against the floating-point receiver

@@ -5,7 +5,8 @@
 """Write the test list of one target measurement for run_tests.py.
 
 A timestamp measurement is RUNS runs of tb_targets with distinct seeds, each
-sending FRAMES frames and writing its own CSV. A BER measurement is one entry
+sending FRAMES frames and writing its own CSV, with one entry per pair of
+fixed clock offsets when these are given. A BER measurement is one entry
 per mapping and Eb/N0 point, each with RUNS seeds of FRAMES frames. The list
 is written to the build folder and is not kept in dv/tests, so that CI does
 not run the full measurements.
@@ -21,11 +22,28 @@ GENERATOR = "python3 dv/scripts/gen_tx_vectors.py"
 MAPPING_RATES = {"qpsk": 3, "16qam": 4}
 
 
+def parse_offsets(text):
+    """-20:+20,0:0 as [(ppm_a, ppm_b)]."""
+    pairs = []
+    for part in text.split(","):
+        ppm_a, ppm_b = part.split(":")
+        pairs.append((float(ppm_a), float(ppm_b)))
+    return pairs
+
+
+def offset_tag(ppm_a, ppm_b):
+    """Entry suffix of an offset pair, a-20 and b+20 as am20_bp20."""
+    def signed(value):
+        text = f"{value:g}"
+        return text.replace("-", "m") if value < 0 else ("p" + text if value > 0 else text)
+    return f"a{signed(ppm_a)}_b{signed(ppm_b)}"
+
+
 def timestamp_list(args):
     seeds = list(range(args.first_seed, args.first_seed + args.runs))
     vector = (f"{GENERATOR} --rate 2 --mhr 0 --len 4 --nrep 16 --lane 0 "
               f"--seed {args.first_seed} --out {{build}}/vec")
-    return [{
+    entry = {
         "name": args.name,
         "filelist": "dv/tb/tb_targets.f",
         "top": "tb_targets",
@@ -42,7 +60,17 @@ def timestamp_list(args):
             "+centre_csv={build}/ts_centre.csv",
         ],
         "timeout": args.timeout,
-    }]
+    }
+    if not args.offsets:
+        return [entry]
+
+    # One entry per offset pair, all on the same seeds
+    entries = []
+    for ppm_a, ppm_b in parse_offsets(args.offsets):
+        fixed = dict(entry, name=f"{args.name}_{offset_tag(ppm_a, ppm_b)}")
+        fixed["plusargs"] = entry["plusargs"] + [f"+ppm_a={ppm_a:g}", f"+ppm_b={ppm_b:g}"]
+        entries.append(fixed)
+    return entries
 
 
 def parse_points(text):
@@ -98,6 +126,9 @@ def main(argv=None):
     parser.add_argument("--profile", default="single", help="channel profile (timestamp)")
     parser.add_argument("--snr-db", type=float, default=-15.0,
                         help="per-sample SNR in dB (timestamp)")
+    parser.add_argument("--offsets", default="",
+                        help="fixed clock offsets of A and B in ppm (timestamp), "
+                             "as -20:+20,0:0")
     parser.add_argument("--points", default="",
                         help="Eb/N0 points (BER), as qpsk:11,11.5;16qam:15,15.5")
     parser.add_argument("--len", type=int, default=500, dest="length",

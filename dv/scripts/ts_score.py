@@ -9,8 +9,8 @@ units (15.65 ps), each from 0 to 2^40 and either an integer (decimal or
 0x-prefixed hex) or a decimal fraction, since a true time need not fall on a
 whole unit. One header line of non-numeric
 names may come first. The error is the reported time less the true time,
-taken modulo 2^40 as a signed value. The script prints the count, mean, RMS
-and 95th-percentile absolute error in picoseconds and exits 1 when a checked
+taken modulo 2^40 as a signed value. The script prints the count, mean with
+its standard error, RMS and 95th-percentile absolute error in picoseconds and exits 1 when a checked
 target is missed, or when the file is missing, empty or has a line that does
 not parse. The 95th percentile is the nearest-rank value of the absolute
 errors.
@@ -103,6 +103,8 @@ def score(errors_units):
     return {
         "frames": len(errors),
         "mean_ps": float(np.mean(errors)),
+        "sem_ps": float(np.std(errors, ddof=1) / math.sqrt(len(errors))) if len(errors) > 1
+        else float("nan"),
         "rms_ps": float(np.sqrt(np.mean(np.square(errors)))),
         "p95_ps": float(magnitude[rank - 1]),
     }
@@ -118,7 +120,7 @@ def main(argv=None):
 
     result = score(errors)
     print(f"frames {result['frames']}")
-    print(f"mean   {result['mean_ps']:9.1f} ps")
+    print(f"mean   {result['mean_ps']:9.1f} ps   standard error {result['sem_ps']:.1f} ps")
     print(f"rms    {result['rms_ps']:9.1f} ps   target {RMS_TARGET_PS:.0f} ps")
     print(f"p95    {result['p95_ps']:9.1f} ps   target {P95_TARGET_PS:.0f} ps")
 
