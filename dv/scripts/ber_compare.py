@@ -8,8 +8,8 @@ The inputs are the float.csv files that ber_float.py writes into the record
 folders of the BER runs. Every line is one frame, with the bit errors of the
 RTL and of the float receiver on exactly the same ADC samples, and of the
 float receiver on those samples with the noise raised by a margin. Frames
-at the same mapping and Eb/N0 are summed into one point. A frame whose
-payload was not delivered counts every payload bit as an error.
+at the same mapping, clock offsets and Eb/N0 are summed into one point. A
+frame whose payload was not delivered counts every payload bit as an error.
 
 For each mapping and receiver the Eb/N0 at BER 1e-3 is interpolated
 linearly in log BER between the last point above 1e-3 and the next point,
@@ -17,8 +17,8 @@ a point without errors being taken as half an error. The target is met
 when the RTL's crossing lies at most 0.5 dB above the float receiver's. A
 5 to 95 % interval of that difference is printed from 1,000 resamplings of
 the frames of every point, made alike for both receivers, and decides
-nothing. Exit status 1 means a miss, a mapping without data, or a crossing
-outside the points.
+nothing. Exit status 1 means a miss, a required condition (mapping and
+offsets of devices A and B) without data, or a crossing outside the points.
 """
 
 import argparse
@@ -32,7 +32,7 @@ import numpy as np
 
 TARGET_BER = 1e-3
 MARGIN_DB = 0.5
-MAPPINGS = ("qpsk", "16qam")
+CONDITIONS = "qpsk:0:0,16qam:0:0"
 RESAMPLINGS = 1000
 FIELDS = ("bits", "rtl_errors", "rtl_lost", "float_errors", "float_lost", "margin_errors")
 
@@ -41,8 +41,22 @@ class CompareError(Exception):
     pass
 
 
+def parse_conditions(text):
+    """qpsk:20:-20,16qam:0:0 as [(mapping, ppm_a, ppm_b)]."""
+    conditions = []
+    for part in text.split(","):
+        mapping, ppm_a, ppm_b = part.split(":")
+        conditions.append((mapping, float(ppm_a), float(ppm_b)))
+    return conditions
+
+
+def condition_name(condition):
+    mapping, ppm_a, ppm_b = condition
+    return f"{mapping}, A {ppm_a:+g} ppm, B {ppm_b:+g} ppm"
+
+
 def read_frames(paths):
-    """{mapping: {ebn0: array of frames x FIELDS}} and the margins seen."""
+    """{(mapping, ppm_a, ppm_b): {ebn0: array of frames x FIELDS}} and the margins seen."""
     frames = defaultdict(lambda: defaultdict(list))
     margins = set()
     for path in paths:
@@ -52,12 +66,14 @@ def read_frames(paths):
             for row in csv.DictReader(handle):
                 try:
                     point = round(float(row["ebn0_db"]), 3)
-                    frames[row["mapping"]][point].append([int(row[f]) for f in FIELDS])
+                    condition = (row["mapping"], float(row.get("ppm_a") or 0.0),
+                                 float(row.get("ppm_b") or 0.0))
+                    frames[condition][point].append([int(row[f]) for f in FIELDS])
                     margins.add(round(float(row["margin_db"]), 3))
                 except (KeyError, ValueError):
                     raise CompareError(f"{path}: cannot parse {row!r}") from None
-    return ({mapping: {point: np.array(rows) for point, rows in points.items()}
-             for mapping, points in frames.items()}, margins)
+    return ({condition: {point: np.array(rows) for point, rows in points.items()}
+             for condition, points in frames.items()}, margins)
 
 
 def crossing(points):
@@ -97,8 +113,8 @@ def interval(points, rng):
     return np.percentile(differences, [5.0, 95.0])
 
 
-def report(mapping, points, margins):
-    print(f"{mapping}:")
+def report(condition, points, margins):
+    print(f"{condition_name(condition)}:")
     print(f"  {'Eb/N0 dB':>8}  {'frames':>6}  {'bits':>9}  {'RTL err':>7}  {'RTL BER':>9}  "
           f"{'lost':>4}  {'float err':>9}  {'float BER':>9}  {'lost':>4}  "
           f"{'float -' + '/'.join(f'{m:.1f}' for m in sorted(margins)) + ' dB':>14}")
@@ -113,6 +129,9 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("results", type=Path, nargs="+", help="float.csv files of ber_float.py")
+    parser.add_argument("--conditions", default=CONDITIONS,
+                        help=f"conditions that must be met, as mapping:ppm_a:ppm_b,... "
+                             f"(default {CONDITIONS})")
     args = parser.parse_args(argv)
 
     try:
@@ -123,12 +142,13 @@ def main(argv=None):
 
     rng = np.random.default_rng(1)
     failures = []
-    for mapping in MAPPINGS:
-        points = frames.get(mapping)
+    for condition in parse_conditions(args.conditions):
+        mapping = condition_name(condition)
+        points = frames.get(condition)
         if not points:
             failures.append(f"{mapping}: no frames")
             continue
-        report(mapping, points, margins)
+        report(condition, points, margins)
         rtl, flt = crossings(points)
         if rtl is None or flt is None:
             failures.append(f"{mapping}: BER 1e-3 not crossed inside the points "

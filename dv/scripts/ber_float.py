@@ -4,7 +4,7 @@
 # ==============================================================================
 """Run the floating-point receiver on the frames that a BER run recorded.
 
-A record folder holds frames.csv, payload.hex and one frame_<n>.adc per
+A record folder holds frames.csv, the payload files and one frame_<n>.adc per
 frame (device time, in-phase and quadrature value of every ADC sample at
 device B). Every frame is decoded from exactly those samples, and once more
 with Gaussian noise added so that the noise at the ADC rises by the margin.
@@ -34,9 +34,11 @@ MAPPINGS = {"qpsk": 3, "16qam": 4}
 DEFAULT_POINTS = {"qpsk": "4:14:1", "16qam": "8:18:1"}
 TIME_STEP = 64
 LEAD_SAMPLES = 4096
-OUTPUT_FIELDS = ["frame", "mapping", "ebn0_db", "bits", "rtl_errors", "rtl_lost", "float_errors",
-                 "float_lost", "margin_db", "margin_errors", "margin_lost", "sfd_pair",
-                 "carrier_step", "gain_settled"]
+CRC_FLAG = 0x0002
+OUTPUT_FIELDS = ["frame", "mapping", "ebn0_db", "ppm_a", "ppm_b", "bits", "rtl_errors", "rtl_lost",
+                 "rtl_crc_ok", "float_errors", "float_lost", "float_crc_ok", "margin_db",
+                 "margin_errors", "margin_lost", "sfd_pair", "carrier_step", "drift_ppm",
+                 "gain_settled", "model_decode", "payload_file", "adc_file"]
 
 
 class RecordError(Exception):
@@ -49,12 +51,16 @@ class RecordError(Exception):
 def count_errors(result, payload):
     """Bit errors of one decoded frame and whether its payload was lost."""
     bits = 8 * len(payload)
-    if result is None or not (result.header_valid and result.hcs_ok):
+    if not header_good(result):
         return bits, True
     sent = framing.octets_to_bits(payload)
     got = framing.octets_to_bits(result.payload[:len(payload)])
     errors = int(np.count_nonzero(sent[:len(got)] != got)) + (len(sent) - len(got))
     return errors, False
+
+
+def header_good(result):
+    return result is not None and result.header_valid and result.hcs_ok
 
 
 # ------------------------------------------------------------------------------
@@ -74,62 +80,90 @@ def read_adc(path):
     return data[:, 1] + 1j * data[:, 2], int(data[0, 0])
 
 
+def read_payload(path):
+    if not path.is_file():
+        raise RecordError(f"{path}: no such payload file")
+    return bytes(int(line, 16) for line in path.read_text().split())
+
+
 def read_folder(folder):
+    """Rows of frames.csv, each with its payload."""
     frames_path = folder / "frames.csv"
-    payload_path = folder / "payload.hex"
-    if not frames_path.is_file() or not payload_path.is_file():
-        raise RecordError(f"{folder}: no frames.csv or payload.hex")
-    payload = bytes(int(line, 16) for line in payload_path.read_text().split())
+    if not frames_path.is_file():
+        raise RecordError(f"{folder}: no frames.csv")
     with frames_path.open(newline="") as handle:
         rows = list(csv.DictReader(handle))
     if not rows:
         raise RecordError(f"{frames_path}: no frames")
-    return rows, payload
+    payloads = {}
+    for row in rows:
+        name = row.get("payload_file") or "payload.hex"
+        if name not in payloads:
+            payloads[name] = read_payload(folder / name)
+        row["payload"] = payloads[name]
+    return rows
 
 
 def decode_record(task):
     """Float receiver results of one recorded frame, as a row of float.csv."""
-    folder, row, payload, margin_db = task
+    folder, row, margin_db = task
+    payload = row["payload"]
     try:
         frame = int(row["frame"])
         n_rep = int(row["n_rep"])
         noise_var = float(row["noise_var"])
         gain_db = float(row["gain_db"])
         gain_change_time = float(row["gain_change_time"])
+        carrier_ratio = float(row["carrier_ratio"])
+        flags = int(row["flags"])
         samples, first_time = read_adc(folder / row["adc_file"])
     except (KeyError, ValueError) as error:
         raise RecordError(f"{folder}/frames.csv: cannot parse {row!r} ({error})") from None
 
-    result, acquisition = receive_frame(samples, n_rep)
+    result, acquisition = receive_frame(samples, n_rep, carrier_ratio=carrier_ratio)
     float_errors, float_lost = count_errors(result, payload)
 
     # Same samples, noise raised by the margin
-    extra_var = noise_var * 10.0 ** (gain_db / 10.0) * (10.0 ** (margin_db / 10.0) - 1.0)
-    rng = np.random.default_rng([frame, round(100.0 * float(row["ebn0_db"])) + 10000,
-                                 len(samples)])
-    raised, _ = receive_frame(add_noise(samples, extra_var, rng), n_rep)
-    margin_errors, margin_lost = count_errors(raised, payload)
+    margin = dict.fromkeys(("margin_db", "margin_errors", "margin_lost"), "")
+    if margin_db is not None:
+        extra_var = noise_var * 10.0 ** (gain_db / 10.0) * (10.0 ** (margin_db / 10.0) - 1.0)
+        rng = np.random.default_rng([frame, round(100.0 * float(row["ebn0_db"])) + 10000,
+                                     len(samples)])
+        raised, _ = receive_frame(add_noise(samples, extra_var, rng), n_rep,
+                                  carrier_ratio=carrier_ratio)
+        margin_errors, margin_lost = count_errors(raised, payload)
+        margin = {"margin_db": f"{margin_db:.2f}", "margin_errors": margin_errors,
+                  "margin_lost": int(margin_lost)}
 
-    # The amplifier gain must be still from the first estimate pair on
+    # The amplifier gain must be still from the first estimate pair on. The
+    # estimate's start is on the resampled grid.
     settled = ""
     if acquisition is not None:
-        estimate_time = first_time + TIME_STEP * acquisition.estimate_start
+        estimate_time = first_time + TIME_STEP * acquisition.estimate_start * (
+            1.0 + acquisition.drift)
         settled = int(gain_change_time < estimate_time)
+    rtl_lost = int(row["rtl_lost"])
     return {
         "frame": frame,
         "mapping": row["mapping"],
         "ebn0_db": row["ebn0_db"],
+        "ppm_a": row.get("ppm_a", "0"),
+        "ppm_b": row.get("ppm_b", "0"),
         "bits": int(row["bits"]),
         "rtl_errors": int(row["rtl_errors"]),
-        "rtl_lost": int(row["rtl_lost"]),
+        "rtl_lost": rtl_lost,
+        "rtl_crc_ok": int(not rtl_lost and not flags & CRC_FLAG),
         "float_errors": float_errors,
         "float_lost": int(float_lost),
-        "margin_db": f"{margin_db:.2f}",
-        "margin_errors": margin_errors,
-        "margin_lost": int(margin_lost),
+        "float_crc_ok": int(header_good(result) and result.crc_ok),
+        **margin,
         "sfd_pair": "" if acquisition is None else acquisition.sfd_pair,
         "carrier_step": "" if acquisition is None else f"{acquisition.carrier_step:.3e}",
+        "drift_ppm": "" if acquisition is None else f"{1e6 * acquisition.drift:.4f}",
         "gain_settled": settled,
+        "model_decode": row.get("model_decode", ""),
+        "payload_file": row.get("payload_file", "payload.hex"),
+        "adc_file": row["adc_file"],
     }
 
 
@@ -137,8 +171,7 @@ def run_records(folders, margin_db, jobs):
     """Decode every recorded frame; returns {folder: rows}."""
     tasks = []
     for folder in folders:
-        rows, payload = read_folder(folder)
-        tasks += [(folder, row, payload, margin_db) for row in rows]
+        tasks += [(folder, row, margin_db) for row in read_folder(folder)]
     results = {folder: [] for folder in folders}
     if jobs > 1:
         with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
@@ -158,10 +191,11 @@ def run_records(folders, margin_db, jobs):
 def report_records(results, margin_db):
     """Print one line per folder and the totals; returns the totals."""
     totals = dict.fromkeys(("frames", "bits", "rtl", "float", "margin", "unsettled"), 0)
+    margin_text = "no margin" if margin_db is None else f"float -{margin_db:.1f} dB"
     print(f"{'folder':40s}  {'frames':>6}  {'bits':>8}  {'RTL':>6}  {'float':>6}  "
-          f"{'float -' + format(margin_db, '.1f') + ' dB':>13}")
+          f"{margin_text:>13}")
     for folder, rows in results.items():
-        sums = {key: sum(row[key] for row in rows)
+        sums = {key: sum(row[key] or 0 for row in rows)
                 for key in ("bits", "rtl_errors", "float_errors", "margin_errors")}
         print(f"{folder.name:40s}  {len(rows):6d}  {sums['bits']:8d}  {sums['rtl_errors']:6d}  "
               f"{sums['float_errors']:6d}  {sums['margin_errors']:13d}")
@@ -172,8 +206,9 @@ def report_records(results, margin_db):
         totals["margin"] += sums["margin_errors"]
         totals["unsettled"] += sum(1 for row in rows if row["gain_settled"] == 0)
     print(f"total: {totals['frames']} frames, {totals['bits']} bits, RTL {totals['rtl']} errors, "
-          f"float {totals['float']} errors, float at noise +{margin_db:.2f} dB "
-          f"{totals['margin']} errors")
+          f"float {totals['float']} errors"
+          + ("" if margin_db is None
+             else f", float at noise +{margin_db:.2f} dB {totals['margin']} errors"))
     if totals["unsettled"]:
         print(f"{totals['unsettled']} frames had a gain step after the first estimate pair")
     return totals
@@ -256,6 +291,8 @@ def parse_arguments(argv):
     parser.add_argument("--records", type=Path, nargs="+", help="record folders of BER runs")
     parser.add_argument("--margin", type=float, default=0.5,
                         help="noise rise in dB of the second decode (default 0.5)")
+    parser.add_argument("--no-margin", action="store_true",
+                        help="leave out the second decode")
     parser.add_argument("--check", action="store_true",
                         help="exit 1 when the RTL has more errors than the float receiver "
                              "at the raised noise, or when the float receiver has fewer than "
@@ -285,12 +322,16 @@ def main(argv=None):
     if args.synthetic:
         return run_synthetic(args)
 
+    margin_db = None if args.no_margin else args.margin
+    if args.check and margin_db is None:
+        print("FAIL: --check needs the second decode")
+        return 1
     try:
-        results = run_records(args.records, args.margin, args.jobs)
+        results = run_records(args.records, margin_db, args.jobs)
     except RecordError as error:
         print(f"FAIL: {error}")
         return 1
-    totals = report_records(results, args.margin)
+    totals = report_records(results, margin_db)
     if not args.check:
         return 0
     if totals["margin"] < args.min_errors:

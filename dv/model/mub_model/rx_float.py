@@ -25,6 +25,13 @@ ESTIMATE_PAIRS = 8
 FINGER_COUNT = 16
 CARRIER_PAIRS = 12
 
+# Sampling drift
+RESAMPLE_TAPS = 32
+RESAMPLE_BETA = 8.0
+RESAMPLE_PHASES = 4096
+DRIFT_FIT_BLOCKS = 32
+DRIFT_REDO_SAMPLES = 0.02
+
 # Pilot loop, per MCIDS block
 PHASE_GAIN = 0.25
 FREQUENCY_GAIN = 0.01
@@ -136,6 +143,7 @@ class PilotTracker:
         self.frequency = 0.0
         self.amplitude = 1.0
         self.blocks = 0
+        self.phases = []
 
     def correct(self, q):
         pilots = np.array(PILOT_VALUES, dtype=np.float64)
@@ -147,6 +155,7 @@ class PilotTracker:
             error = float(np.angle(z * np.exp(-1j * predicted)))
             self.frequency += self.frequency_gain * error
             self.phase = predicted + self.phase_gain * error
+            self.phases.append(self.phase)
 
             # running mean at first, then a fixed weight
             self.blocks += 1
@@ -155,6 +164,17 @@ class PilotTracker:
             self.amplitude += weight * (level - self.amplitude)
             out[index] = block * np.exp(-1j * self.phase) / max(self.amplitude, 1e-9)
         return out.reshape(q.shape)
+
+    def residual_step(self):
+        """Carrier left after the loop, in radians per sample, or None.
+
+        The loop phase is never wrapped, so a straight line through it over
+        the whole frame gives the frequency that it followed.
+        """
+        if len(self.phases) < DRIFT_FIT_BLOCKS:
+            return None
+        slope = np.polyfit(np.arange(len(self.phases)), np.array(self.phases), 1)[0]
+        return float(slope) / framing.MCIDS_SAMPLES
 
 
 def section_llr(samples, start, fingers, first_block, blocks, rate, chip_samples=1,
@@ -242,6 +262,7 @@ class Acquisition:
     estimate_start: int
     estimate: np.ndarray
     fingers: list
+    drift: float = 0.0
 
 
 def golay_correlations(samples):
@@ -275,16 +296,23 @@ def _sfd_search(values):
 def _carrier_step(corr_a, corr_b, starts, sfd_pair, n_rep):
     """Carrier phase step per sample from the preamble and SFD pairs.
 
-    The pair-to-pair phase step is refined by a straight-line fit of the
-    residual phases, which holds within half a cycle per pair.
+    The pair-to-pair step wraps beyond half a cycle per pair, about 30 ppm
+    at the highest carrier, so it is unwrapped to the cycle nearest twice
+    the a-to-b step over half a pair. A straight-line fit of the residual
+    phases then refines it.
     """
     first = max(0, sfd_pair - CARRIER_PAIRS)
     pairs = np.arange(first, sfd_pair + SFD_PAIRS)
     signs = np.array([1 if k < sfd_pair else SFD_SIGNS[k - sfd_pair] for k in pairs])
     alternation = np.where((pairs - sfd_pair + n_rep) % 2 == 0, 1, -1)
-    values = signs * (corr_a[starts[pairs]] + alternation * corr_b[starts[pairs]
-                                                                   + SEGMENT_SAMPLES])
-    coarse = float(np.angle(np.sum(values[1:] * np.conj(values[:-1]))))
+    a_values = signs * corr_a[starts[pairs]]
+    b_values = signs * alternation * corr_b[starts[pairs] + SEGMENT_SAMPLES]
+    values = a_values + b_values
+
+    half = float(np.angle(np.sum(b_values * np.conj(a_values))))
+    fine = float(np.angle(np.sum(values[1:] * np.conj(values[:-1]))))
+    coarse = fine + 2.0 * np.pi * round((2.0 * half - fine) / (2.0 * np.pi))
+
     index = pairs - pairs[0]
     residual = np.angle(values * np.exp(-1j * coarse * index))
     residual = residual - residual[0]
@@ -342,15 +370,90 @@ def acquire(samples, n_rep=framing.MIN_N_REP, finger_count=FINGER_COUNT):
                        estimate=estimate, fingers=fingers)
 
 
-def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samples=1):
+# ------------------------------------------------------------------------------
+# Sampling drift
+# ------------------------------------------------------------------------------
+def _resample_table():
+    """Kaiser-windowed sinc, one row of taps per fractional phase."""
+    taps = np.arange(1 - RESAMPLE_TAPS // 2, RESAMPLE_TAPS // 2 + 1)
+    offsets = (np.arange(RESAMPLE_PHASES + 1) / RESAMPLE_PHASES)[:, None] - taps[None, :]
+    inside = np.clip(1.0 - (offsets / (RESAMPLE_TAPS / 2.0)) ** 2, 0.0, None)
+    return np.sinc(offsets) * np.i0(RESAMPLE_BETA * np.sqrt(inside)) / np.i0(RESAMPLE_BETA)
+
+
+RESAMPLE_TABLE = _resample_table()
+
+
+def resample(samples, drift, chunk=65536):
+    """Samples at positions n (1 + drift) of the record, by band-limited interpolation.
+
+    A drift of d means that the transmitter's sample n arrives at receive
+    sample n (1 + d), so the output is on the transmitter's sample grid.
+    The fraction is rounded to 1/RESAMPLE_PHASES sample.
+    """
+    samples = np.asarray(samples, dtype=np.complex128)
+    count = int((len(samples) - 1) / (1.0 + drift))
+    taps = np.arange(1 - RESAMPLE_TAPS // 2, RESAMPLE_TAPS // 2 + 1)
+    padded = np.concatenate([np.zeros(RESAMPLE_TAPS), samples, np.zeros(RESAMPLE_TAPS)])
+    out = np.empty(count, dtype=np.complex128)
+    for first in range(0, count, chunk):
+        positions = np.arange(first, min(first + chunk, count)) * (1.0 + drift)
+        base = np.floor(positions).astype(np.int64)
+        phase = np.rint((positions - base) * RESAMPLE_PHASES).astype(np.int64)
+        gathered = padded[base[:, None] + taps[None, :] + RESAMPLE_TAPS]
+        out[first:first + len(positions)] = np.einsum("ij,ij->i", gathered,
+                                                      RESAMPLE_TABLE[phase])
+    return out
+
+
+def _decode(samples, n_rep, known_header, chip_samples):
+    acquisition = acquire(samples, n_rep)
+    if acquisition is None:
+        return None, None, None
+    tracker = PilotTracker()
+    result = receive(acquisition.samples, acquisition.sfd_reference, acquisition.fingers,
+                     chip_samples=chip_samples, known_header=known_header, tracker=tracker)
+    return result, acquisition, tracker
+
+
+def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samples=1,
+                  carrier_ratio=None):
     """Acquire and decode one frame from received samples.
+
+    With carrier_ratio (carrier over 998.4 MHz) the sampling drift is taken
+    as -f / carrier_ratio from the carrier offset f in cycles per sample,
+    which holds when both devices derive carrier and sample clock from one
+    reference. The record is then resampled onto the transmitter's grid
+    and decoded. The carrier is measured first on the preamble, and once
+    more with the pilot loop's residual over the whole frame, and the frame
+    is decoded again when that moves its end by more than DRIFT_REDO_SAMPLES.
 
     Returns (RxResult, Acquisition), or (None, None) when no SFD is found.
     """
-    acquisition = acquire(samples, n_rep)
-    if acquisition is None:
+    samples = np.asarray(samples, dtype=np.complex128)
+    if carrier_ratio is None:
+        result, acquisition, _ = _decode(samples, n_rep, known_header, chip_samples)
+        return result, acquisition
+
+    first = acquire(samples, n_rep)
+    if first is None:
         return None, None
-    result = receive(acquisition.samples, acquisition.sfd_reference, acquisition.fingers,
-                     chip_samples=chip_samples, known_header=known_header,
-                     tracker=PilotTracker())
+    step = first.carrier_step
+    ramp = np.arange(len(samples))
+    drift = None
+    for _ in range(2):
+        new_drift = -step / (2.0 * np.pi * carrier_ratio)
+        if drift is not None and abs(new_drift - drift) * len(samples) < DRIFT_REDO_SAMPLES:
+            break
+        drift = new_drift
+        aligned = resample(samples * np.exp(-1j * step * ramp), drift)
+        result, acquisition, tracker = _decode(aligned, n_rep, known_header, chip_samples)
+        if acquisition is None:
+            return None, None
+        acquisition.drift = drift
+        acquisition.carrier_step = step + acquisition.carrier_step
+        residual = tracker.residual_step()
+        if residual is None:
+            break
+        step = acquisition.carrier_step + residual
     return result, acquisition

@@ -10,7 +10,7 @@ import numpy as np
 import pytest
 
 from mub_model import framing, transmit
-from mub_model.channel import add_noise, apply_taps, three_tap_channel
+from mub_model.channel import add_noise, analog_receive, apply_taps, three_tap_channel
 from mub_model.rx_float import (PEAK_BIN, Finger, PilotTracker, acquire, receive,
                                 receive_frame)
 
@@ -27,6 +27,7 @@ def load_script(name):
 
 ber_float = load_script("ber_float")
 ber_compare = load_script("ber_compare")
+ber_frames = load_script("ber_frames")
 
 
 def received_frame(rate, length, seed, noise_var=0.0, step=0.0, taps=None):
@@ -116,8 +117,13 @@ def test_receive_frame_noisy():
 # ------------------------------------------------------------------------------
 # Scripts on recorded frames
 # ------------------------------------------------------------------------------
-def write_record(folder, rate, ebn0_db, frames, rtl_errors, seed):
-    """A record folder as tb_targets writes it, from synthetic frames."""
+def write_record(folder, rate, ebn0_db, frames, rtl_errors, seed, ppm_a=0.0, ppm_b=0.0,
+                 flags=2):
+    """A record folder as tb_targets writes it, from synthetic frames.
+
+    With clock offsets the frames pass the analog path with the drift and
+    carrier offset of a carrier ratio of 8.
+    """
     folder.mkdir()
     rng = np.random.default_rng(seed)
     payload = rng.integers(0, 256, 500, dtype=np.uint8).tobytes()
@@ -125,10 +131,15 @@ def write_record(folder, rate, ebn0_db, frames, rtl_errors, seed):
     (folder / "payload.hex").write_text("".join(f"{octet:02x}\n" for octet in payload))
     start = LEAD + frame.sfd_offset + framing.BLOCK_SAMPLES * frame.n_header
     bits_per_block = 192 if rate == 3 else 384
+    drift = (ppm_b - ppm_a) * 1e-6
     rows = []
     for index in range(frames):
         padded = np.concatenate([np.zeros(LEAD), frame.samples, np.zeros(LEAD)])
-        clean = apply_taps(padded, three_tap_channel(rng))
+        if ppm_a == ppm_b:
+            clean = apply_taps(padded, three_tap_channel(rng))
+        else:
+            clean = analog_receive(padded, three_tap_channel(rng), drift=drift,
+                                   step=2.0 * np.pi * 8.0 * (ppm_a - ppm_b) * 1e-6)
         power = float(np.mean(np.abs(clean[start:start + 4096 * frame.n_payload]) ** 2))
         noise_var = power * 4096 / bits_per_block / 10.0 ** (ebn0_db / 10.0)
         samples = np.round(add_noise(clean, noise_var, rng))
@@ -136,13 +147,14 @@ def write_record(folder, rate, ebn0_db, frames, rtl_errors, seed):
         lines = np.stack([times, samples.real, samples.imag], axis=1).astype(np.int64)
         np.savetxt(folder / f"frame_{index}.adc", lines, fmt="%d")
         rows.append([index, "qpsk" if rate == 3 else "16qam", rate, 16, f"{ebn0_db:.2f}", 500,
-                     4000, rtl_errors, 0, 2, noise_var, power, 0.0, 0.0, 25.0,
-                     f"frame_{index}.adc"])
+                     4000, rtl_errors, 0, flags, noise_var, power, 0.0, 0.0, 25.0,
+                     f"frame_{index}.adc", "payload.hex", ppm_a, ppm_b, 8.0, 1])
     with (folder / "frames.csv").open("w", newline="") as handle:
         writer = csv.writer(handle)
         writer.writerow(["frame", "mapping", "rate", "n_rep", "ebn0_db", "octets", "bits",
                          "rtl_errors", "rtl_lost", "flags", "noise_var", "power", "gain_db",
-                         "gain_change_time", "first_delay_ns", "adc_file"])
+                         "gain_change_time", "first_delay_ns", "adc_file", "payload_file",
+                         "ppm_a", "ppm_b", "carrier_ratio", "model_decode"])
         writer.writerows(rows)
 
 
@@ -161,6 +173,16 @@ def test_ber_float_check_decides(tmp_path):
     assert ber_float.main(["--records", folder, "--check"]) == 1
 
 
+def test_ber_float_drift_record(tmp_path):
+    write_record(tmp_path / "run", 4, 14.0, 1, 0, seed=33, ppm_a=20.0, ppm_b=-20.0)
+    assert ber_float.main(["--records", str(tmp_path / "run"), "--no-margin"]) == 0
+    row = next(csv.DictReader((tmp_path / "run" / "float.csv").open()))
+    assert float(row["drift_ppm"]) == pytest.approx(-40.0, abs=0.1)
+    assert row["float_lost"] == "0" and int(row["float_errors"]) < 40
+    assert row["margin_errors"] == ""
+    assert ber_float.main(["--records", str(tmp_path / "run"), "--no-margin", "--check"]) == 1
+
+
 def test_ber_float_check_needs_errors(tmp_path):
     write_record(tmp_path / "run", 3, 30.0, 1, 0, seed=31)
     assert ber_float.main(["--records", str(tmp_path / "run"), "--check"]) == 1
@@ -174,10 +196,37 @@ def test_ber_float_bad_record(tmp_path):
     assert ber_float.main(["--records", str(tmp_path / "missing")]) == 1
 
 
+def test_ber_frames_flags_rtl_only_failure(tmp_path, capsys):
+    folder = tmp_path / "run"
+    write_record(folder, 4, 25.0, 2, 0, seed=34, flags=0)
+    assert ber_float.main(["--records", str(folder), "--no-margin"]) == 0
+    assert ber_frames.main([str(folder / "float.csv")]) == 0
+
+    # frame 1 as a CRC failure of the RTL with two wrong bits
+    frames = (folder / "frames.csv").read_text().splitlines()
+    frames[2] = frames[2].replace(",4000,0,0,0,", ",4000,2,0,2,")
+    (folder / "frames.csv").write_text("\n".join(frames) + "\n")
+    payload = bytearray(int(octet, 16) for octet in (folder / "payload.hex").read_text().split())
+    payload[10] ^= 0x81
+    (folder / "delivered_1.hex").write_text("".join(f"{octet:02x}\n" for octet in payload))
+    assert ber_float.main(["--records", str(folder), "--no-margin"]) == 0
+    capsys.readouterr()
+    assert ber_frames.main([str(folder / "float.csv")]) == 1
+    text = capsys.readouterr().out
+    assert "RTL wrong at payload bits [80, 87]" in text
+    assert "RTL only 1" in text
+
+
+def test_ber_frames_bad_input(tmp_path):
+    assert ber_frames.main([str(tmp_path / "missing.csv")]) == 1
+    (tmp_path / "float.csv").write_text("frame,rtl_crc_ok\n0,x\n")
+    assert ber_frames.main([str(tmp_path / "float.csv")]) == 1
+
+
 # ------------------------------------------------------------------------------
 # Comparison of the curves
 # ------------------------------------------------------------------------------
-def write_results(path, curves):
+def write_results(path, curves, ppm_a=0, ppm_b=0):
     """float.csv of ten frames of 100,000 bits per point, all errors in the first."""
     with path.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=ber_float.OUTPUT_FIELDS)
@@ -186,6 +235,7 @@ def write_results(path, curves):
             for frame in range(10):
                 first = frame == 0
                 writer.writerow({"frame": frame, "mapping": mapping, "ebn0_db": ebn0,
+                                 "ppm_a": ppm_a, "ppm_b": ppm_b,
                                  "bits": 100000, "rtl_errors": rtl if first else 0,
                                  "rtl_lost": 0, "float_errors": flt if first else 0,
                                  "float_lost": 0, "margin_db": "0.50",
@@ -209,6 +259,22 @@ def test_ber_compare_margin(tmp_path, shift, expected):
             curves[(mapping, f"{0.25 * index:.2f}")] = tuple(errors)
     write_results(tmp_path / "float.csv", curves)
     assert ber_compare.main([str(tmp_path / "float.csv")]) == expected
+
+
+def test_ber_compare_offset_conditions(tmp_path):
+    curves = {}
+    for index in range(9):
+        errors = [round(1e4 * 10.0 ** (-(index - lag) / 2.0)) for lag in (3, 0)]
+        curves[("qpsk", f"{0.25 * index:.2f}")] = tuple(errors)
+    write_results(tmp_path / "float.csv", curves, ppm_a=20, ppm_b=-20)
+    assert ber_compare.main([str(tmp_path / "float.csv")]) == 1
+    assert ber_compare.main([str(tmp_path / "float.csv"), "--conditions", "qpsk:-20:20"]) == 1
+    assert ber_compare.main([str(tmp_path / "float.csv"), "--conditions", "qpsk:20:-20"]) == 1
+
+    # the same curves at the limit's side of 0.5 dB pass
+    curves = {key: (flt, flt) for key, (_, flt) in curves.items()}
+    write_results(tmp_path / "float.csv", curves, ppm_a=20, ppm_b=-20)
+    assert ber_compare.main([str(tmp_path / "float.csv"), "--conditions", "qpsk:20:-20"]) == 0
 
 
 def test_ber_compare_missing_mapping(tmp_path):
