@@ -28,11 +28,22 @@ BER_FRAMES       ?= 8
 BER_LEN          ?= 1500
 BER_JOBS         ?= 3
 
+# BER with A and B 20 ppm apart, both ways for QPSK
+BER_OFF_QPSK     ?= 7.5,8,8.5,9
+BER_OFF_16QAM    ?= 11.5,12,12.5,13
+BER_OFF_RUNS     ?= 4
+BER_OFF_FRAMES   ?= 8
+
+# Rate code 5 on an ideal channel, one payload per frame
+RATE5_RUNS       ?= 45
+RATE5_FRAMES     ?= 30
+
 RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeout $(TARGET_TIMEOUT)
 
-.PHONY: targets target-ts target-ts-multipath target-ts-offset target-ber
+.PHONY: targets target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset \
+        target-rate5
 
-targets: target-ts target-ts-multipath target-ts-offset target-ber
+targets: target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset target-rate5
 
 # ------------------------------------------------------------------------------
 # Timestamp error
@@ -106,3 +117,39 @@ target-ber:
 	  status=$$?; cat $(TARGET_BUILD)/ber/float.log; exit $$status
 	$(PYTHON) dv/scripts/ber_compare.py $(TARGET_BUILD)/ber/target_ber_*/float.csv
 	@test "$$(cat $(TARGET_BUILD)/ber/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
+
+# A at +20 ppm and B at -20 ppm for both mappings, and the reverse for QPSK
+target-ber-offset:
+	rm -rf $(TARGET_BUILD)/ber_offset
+	$(PYTHON) dv/scripts/target_runs.py ber --name target_ber_offset --runs $(BER_OFF_RUNS) \
+	  --frames $(BER_OFF_FRAMES) --len $(BER_LEN) --first-seed 8001 --offsets 20:-20 \
+	  --points 'qpsk:$(BER_OFF_QPSK);16qam:$(BER_OFF_16QAM)' \
+	  --out $(TARGET_BUILD)/ber_offset/forward.yaml
+	$(PYTHON) dv/scripts/target_runs.py ber --name target_ber_offset --runs $(BER_OFF_RUNS) \
+	  --frames $(BER_OFF_FRAMES) --len $(BER_LEN) --first-seed 8501 --offsets -20:20 \
+	  --points 'qpsk:$(BER_OFF_QPSK)' --out $(TARGET_BUILD)/ber_offset/reverse.yaml
+	$(PYTHON) dv/scripts/run_tests.py -j $(BER_JOBS) --timeout $(TARGET_TIMEOUT) \
+	  --lists $(TARGET_BUILD)/ber_offset/forward.yaml $(TARGET_BUILD)/ber_offset/reverse.yaml \
+	  --build $(TARGET_BUILD)/ber_offset; echo $$? > $(TARGET_BUILD)/ber_offset/runs.status
+	$(PYTHON) dv/scripts/ber_float.py --jobs $(BER_JOBS) \
+	  --records $(TARGET_BUILD)/ber_offset/target_ber_offset_*_s*/ \
+	  > $(TARGET_BUILD)/ber_offset/float.log; \
+	  status=$$?; cat $(TARGET_BUILD)/ber_offset/float.log; exit $$status
+	$(PYTHON) dv/scripts/ber_compare.py --conditions qpsk:20:-20,16qam:20:-20,qpsk:-20:20 \
+	  $(TARGET_BUILD)/ber_offset/target_ber_offset_*/float.csv
+	@test "$$(cat $(TARGET_BUILD)/ber_offset/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
+
+# Rate code 5 without noise: both receivers frame by frame on the same records
+target-rate5:
+	rm -rf $(TARGET_BUILD)/rate5
+	$(PYTHON) dv/scripts/target_runs.py ber --name target_rate5 --runs $(RATE5_RUNS) \
+	  --frames $(RATE5_FRAMES) --vectors $(RATE5_FRAMES) --len $(BER_LEN) --first-seed 5001 \
+	  --channel single --points '64qam:none' --out $(TARGET_BUILD)/rate5/runs.yaml
+	$(PYTHON) dv/scripts/run_tests.py -j $(BER_JOBS) --timeout $(TARGET_TIMEOUT) \
+	  --lists $(TARGET_BUILD)/rate5/runs.yaml --build $(TARGET_BUILD)/rate5; \
+	  echo $$? > $(TARGET_BUILD)/rate5/runs.status
+	$(PYTHON) dv/scripts/ber_float.py --jobs $(BER_JOBS) --no-margin \
+	  --records $(TARGET_BUILD)/rate5/target_rate5_*_s*/ > $(TARGET_BUILD)/rate5/float.log; \
+	  status=$$?; cat $(TARGET_BUILD)/rate5/float.log; exit $$status
+	$(PYTHON) dv/scripts/ber_frames.py $(TARGET_BUILD)/rate5/target_rate5_*/float.csv
+	@test "$$(cat $(TARGET_BUILD)/rate5/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }

@@ -19,7 +19,7 @@ from pathlib import Path
 import yaml
 
 GENERATOR = "python3 dv/scripts/gen_tx_vectors.py"
-MAPPING_RATES = {"qpsk": 3, "16qam": 4}
+MAPPING_RATES = {"qpsk": 3, "16qam": 4, "64qam": 5}
 
 
 def parse_offsets(text):
@@ -74,43 +74,72 @@ def timestamp_list(args):
 
 
 def parse_points(text):
-    """qpsk:11,11.5;16qam:15,15.5 as {mapping: [points]}."""
+    """qpsk:11,11.5;16qam:15,15.5 as {mapping: [points]}, none for no noise."""
     points = {}
     for part in text.split(";"):
         name, values = part.split(":")
         if name not in MAPPING_RATES:
             raise ValueError(f"unknown mapping {name}")
-        points[name] = [float(value) for value in values.split(",")]
+        points[name] = [None if value == "none" else float(value) for value in values.split(",")]
     return points
 
 
+def ber_entry(args, name, rate, ebn0, ppm_a, ppm_b, seeds, vector_seeds):
+    """One BER entry; several vector seeds give the sets vec_0, vec_1 and so on."""
+    if len(vector_seeds) == 1:
+        pre = [f"{GENERATOR} --rate {rate} --mhr 0 --len {args.length} --nrep 16 "
+               f"--lane 0 --seed {vector_seeds[0]} --out {{build}}/vec"]
+    else:
+        pre = [f"{GENERATOR} --rate {rate} --mhr 0 --len {args.length} --nrep 16 "
+               f"--lane 0 --seed {seed} --out {{build}}/vec_{k}"
+               for k, seed in enumerate(vector_seeds)]
+    return {
+        "name": name,
+        "filelist": "dv/tb/tb_targets.f",
+        "top": "tb_targets",
+        "seeds": seeds,
+        "pre": pre,
+        "plusargs": [
+            "+test=ber",
+            "+vec_dir={build}",
+            "+vec=vec",
+            f"+vectors={len(vector_seeds)}",
+            f"+frames={args.frames}",
+            f"+profile={args.channel}",
+            "+noiseless" if ebn0 is None else f"+ebn0_db={ebn0}",
+            f"+ppm_a={ppm_a:g}",
+            f"+ppm_b={ppm_b:g}",
+            "+ber_csv={build}/ber.csv",
+        ],
+        "timeout": args.timeout,
+    }
+
+
 def ber_list(args):
+    """Entries of every offset pair, mapping and point.
+
+    With one vector set the runs of a point share its payload. With more,
+    every run gets its own entry and payloads, so that no payload repeats.
+    """
     entries = []
-    for name, values in parse_points(args.points).items():
-        rate = MAPPING_RATES[name]
-        for index, ebn0 in enumerate(values):
-            vector_seed = args.first_seed + 100 * rate + index
-            seeds = [args.first_seed + 1000 * rate + 10 * index + run for run in range(args.runs)]
-            entries.append({
-                "name": f"{args.name}_{name}_{ebn0:.2f}".replace(".", "p"),
-                "filelist": "dv/tb/tb_targets.f",
-                "top": "tb_targets",
-                "seeds": seeds,
-                "pre": [f"{GENERATOR} --rate {rate} --mhr 0 --len {args.length} --nrep 16 "
-                        f"--lane 0 --seed {vector_seed} --out {{build}}/vec"],
-                "plusargs": [
-                    "+test=ber",
-                    "+vec_dir={build}",
-                    "+vec=vec",
-                    f"+frames={args.frames}",
-                    "+profile=three_tap",
-                    f"+ebn0_db={ebn0}",
-                    "+ppm_a=0",
-                    "+ppm_b=0",
-                    "+ber_csv={build}/ber.csv",
-                ],
-                "timeout": args.timeout,
-            })
+    offsets = parse_offsets(args.offsets) if args.offsets else [(0.0, 0.0)]
+    for offset_index, (ppm_a, ppm_b) in enumerate(offsets):
+        base = args.first_seed + 500 * offset_index
+        prefix = f"{args.name}_{offset_tag(ppm_a, ppm_b)}" if args.offsets else args.name
+        for name, values in parse_points(args.points).items():
+            rate = MAPPING_RATES[name]
+            for index, ebn0 in enumerate(values):
+                point = "none" if ebn0 is None else f"{ebn0:.2f}".replace(".", "p")
+                entry_name = f"{prefix}_{name}_{point}"
+                seeds = [base + 1000 * rate + 10 * index + run for run in range(args.runs)]
+                if args.vectors == 1:
+                    entries.append(ber_entry(args, entry_name, rate, ebn0, ppm_a, ppm_b, seeds,
+                                             [base + 100 * rate + index]))
+                    continue
+                for seed in seeds:
+                    vector_seeds = [64 * seed + k for k in range(args.vectors)]
+                    entries.append(ber_entry(args, f"{entry_name}_r{seed}", rate, ebn0, ppm_a,
+                                             ppm_b, [seed], vector_seeds))
     return entries
 
 
@@ -133,6 +162,9 @@ def main(argv=None):
                         help="Eb/N0 points (BER), as qpsk:11,11.5;16qam:15,15.5")
     parser.add_argument("--len", type=int, default=500, dest="length",
                         help="payload octets per frame (BER)")
+    parser.add_argument("--channel", default="three_tap", help="channel profile (BER)")
+    parser.add_argument("--vectors", type=int, default=1,
+                        help="payloads per run (BER), each run its own entry when over 1")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per run")
     args = parser.parse_args(argv)
 

@@ -30,6 +30,8 @@ module tb_targets;
   string           record_dir;
   string           root_dir;
   int              frames;
+  int              vectors;
+  bit              noiseless;
   real             snr_db;
   real             ebn0_db;
   real             rms_limit_ps;
@@ -52,6 +54,8 @@ module tb_targets;
     if (!$value$plusargs("adc_dump=%s", record_dir)) record_dir = "";
     if (!$value$plusargs("root=%s", root_dir)) root_dir = ".";
     if (!$value$plusargs("frames=%d", frames)) frames = 1;
+    if (!$value$plusargs("vectors=%d", vectors)) vectors = 1;
+    noiseless = $test$plusargs("noiseless");
     if (!$value$plusargs("ppm_a=%f", ppm_a)) ppm_a = -20.0 + 40.0 * draw.uniform();
     if (!$value$plusargs("ppm_b=%f", ppm_b)) ppm_b = -20.0 + 40.0 * draw.uniform();
     clock_skew_ns = 2.0 * CLOCK_PERIOD_NS * draw.uniform();
@@ -433,30 +437,51 @@ module tb_targets;
   // Every frame's ADC samples at B go to frame_<n>.adc in the record
   // folder (by default the folder of the BER CSV), with one line per frame
   // in frames.csv, so that the float receiver can run on the same samples.
+  // With +vectors=N the frames take the vector sets <vec>_0 to <vec>_N-1 in
+  // turn, each with its own payload file.
   task automatic test_ber();
+    mub_tb_tx_vec vecs[$];
     mub_tb_tx_vec vec;
+    byte unsigned payloads[$][$];
     byte unsigned payload[$];
     longint bits, errors;
     int header_failures;
     int fd;
     int record_fd;
 
-    vec = load_vec(vec_name);
-    vec.payload(payload);
+    if (vectors < 1) begin
+      $display("TEST FAILED");
+      $fatal(1, "+vectors=%0d, at least 1 needed", vectors);
+    end
+    for (int k = 0; k < vectors; k++) begin
+      vec = load_vec(vectors == 1 ? vec_name : $sformatf("%s_%0d", vec_name, k));
+      if (k > 0 && (vec.rate != vecs[0].rate || vec.mhr_len != vecs[0].mhr_len
+                    || vec.n_rep != vecs[0].n_rep)) begin
+        $display("TEST FAILED");
+        $fatal(1, "vector set %0d differs from set 0 in rate, MAC header or N_rep", k);
+      end
+      vec.payload(payload);
+      vecs.push_back(vec);
+      payloads.push_back(payload);
+    end
+    vec = vecs[0];
     configure_a(vec);
     if (record_dir == "" && ber_csv_path != "") record_dir = folder_of(ber_csv_path);
-    record_fd       = open_records(payload);
+    record_fd       = open_records(payloads);
     bits            = 0;
     errors          = 0;
     header_failures = 0;
     note($sformatf(
-         "BER run: %0d frames, %s, Eb/N0 %.2f dB, %0d payload octets",
+         "BER run: %0d frames, %s, %s, %0d payload octets, A %.1f ppm, B %.1f ppm, %0d vector sets",
          frames,
          mapping_name(
              vec.rate
          ),
-         ebn0_db,
-         payload.size()
+         noiseless ? "no noise" : $sformatf("Eb/N0 %.2f dB", ebn0_db),
+         vec.payload_len,
+         ppm_a,
+         ppm_b,
+         vectors
          ));
 
     for (int f = 0; f < frames; f++) begin
@@ -464,13 +489,17 @@ module tb_targets;
       mub_tb_rx_pkt    pkt;
       real power, noise_var;
       int frame_errors;
+      int set;
 
+      set     = f % vectors;
+      vec     = vecs[set];
+      payload = payloads[set];
       prepare_receiver(vec);
       draw_channel();
       power = section_power(vec, vec.sfd_offset + BLOCK_SAMPLES * header_blocks(vec.mhr_len));
-      noise_var = power * real'(BLOCK_SAMPLES) / real'(bits_per_block(vec.rate)) /
-          $pow(10.0, ebn0_db / 10.0);
-      channel[1].noise_on = 1'b1;
+      noise_var = noiseless ? 0.0 : power * real'(BLOCK_SAMPLES) /
+          real'(bits_per_block(vec.rate)) / $pow(10.0, ebn0_db / 10.0);
+      channel[1].noise_on = !noiseless;
       channel[1].noise_sigma = $sqrt(noise_var / 2.0);
       if (record_fd != 0) front[1].dump_to($sformatf("%s/frame_%0d.adc", record_dir, f));
       send_frame(f, vec, frame, pkt);
@@ -494,17 +523,18 @@ module tb_targets;
       end
       bits += 8 * payload.size();
       errors += longint'(frame_errors);
+      if (record_fd != 0 && frame_errors > 0 && pkt != null) write_delivered(f, pkt);
       if (record_fd != 0)
         $fwrite(
             record_fd,
-            "%0d,%s,%0d,%0d,%.2f,%0d,%0d,%0d,%0d,%0d,%.6f,%.6f,%.4f,%.1f,%.4f,frame_%0d.adc\n",
+            "%0d,%s,%0d,%0d,%.2f,%0d,%0d,%0d,%0d,%0d,%.6f,%.6f,%.4f,%.1f,%.4f,frame_%0d.adc,%s,%.3f,%.3f,%.1f,%0d\n",
             f,
             mapping_name(
                 vec.rate
             ),
             vec.rate,
             vec.n_rep,
-            ebn0_db,
+            noiseless ? 999.0 : ebn0_db,
             payload.size(),
             8 * payload.size(),
             frame_errors,
@@ -515,11 +545,17 @@ module tb_targets;
             frame_gain_db,
             frame_gain_change,
             first_delay_ns,
-            f
+            f,
+            payload_file(set),
+            ppm_a,
+            ppm_b,
+            carrier_ratio,
+            vec.model_decode
         );
       note($sformatf(
-           "frame %0d: payload power %.2f, noise variance %.2f, flags %h, %0d bit errors",
+           "frame %0d: vector set %0d, payload power %.2f, noise variance %.2f, flags %h, %0d bit errors",
            f,
+           set,
            power,
            noise_var,
            pkt == null ? 16'hFFFF : pkt.flags(),
@@ -528,11 +564,11 @@ module tb_targets;
     end
 
     note($sformatf(
-         "BER %s at %.2f dB: %0d errors in %0d bits (%.3e), %0d header failures",
+         "BER %s at %s: %0d errors in %0d bits (%.3e), %0d header failures",
          mapping_name(
              vec.rate
          ),
-         ebn0_db,
+         noiseless ? "no noise" : $sformatf("%.2f dB", ebn0_db),
          errors,
          bits,
          real'(errors) / real'(bits),
@@ -540,8 +576,8 @@ module tb_targets;
          ));
     fd = open_csv(ber_csv_path);
     if (fd != 0) begin
-      $fwrite(fd, "%s,%.2f,%0d,%0d,%0d,%0d\n", mapping_name(vec.rate), ebn0_db, bits, errors,
-              frames, header_failures);
+      $fwrite(fd, "%s,%.2f,%0d,%0d,%0d,%0d\n", mapping_name(vec.rate),
+              noiseless ? 999.0 : ebn0_db, bits, errors, frames, header_failures);
       $fclose(fd);
     end
     if (ber_limit > 0.0 && real'(errors) / real'(bits) > ber_limit)
@@ -550,20 +586,37 @@ module tb_targets;
     if (float_margin_db >= 0.0) float_check();
   endtask
 
+  // The octets that B delivered for a frame with errors, for frame-by-frame
+  // comparison with the float receiver
+  task automatic write_delivered(int f, mub_tb_rx_pkt pkt);
+    int fd;
+    fd = open_csv($sformatf("%s/delivered_%0d.hex", record_dir, f));
+    foreach (pkt.octets[k]) $fwrite(fd, "%02x\n", pkt.octets[k]);
+    $fclose(fd);
+  endtask
+
+  function automatic string payload_file(int set);
+    return vectors == 1 ? "payload.hex" : $sformatf("payload_%0d.hex", set);
+  endfunction
+
   function automatic string folder_of(string path);
     for (int i = path.len() - 1; i > 0; i--) if (path[i] == "/") return path.substr(0, i - 1);
     return ".";
   endfunction
 
-  function automatic int open_records(const ref byte unsigned payload[$]);
+  // An Eb/N0 of 999 in frames.csv marks a run without noise.
+  function automatic int open_records(const ref byte unsigned payloads[$][$]);
     int fd;
     if (record_dir == "") return 0;
-    fd = open_csv({record_dir, "/payload.hex"});
-    foreach (payload[k]) $fwrite(fd, "%02x\n", payload[k]);
-    $fclose(fd);
+    foreach (payloads[set]) begin
+      fd = open_csv({record_dir, "/", payload_file(set)});
+      for (int k = 0; k < payloads[set].size(); k++) $fwrite(fd, "%02x\n", payloads[set][k]);
+      $fclose(fd);
+    end
     fd = open_csv({record_dir, "/frames.csv"});
     $fwrite(fd, "frame,mapping,rate,n_rep,ebn0_db,octets,bits,rtl_errors,rtl_lost,flags,noise_var,",
-            "power,gain_db,gain_change_time,first_delay_ns,adc_file\n");
+            "power,gain_db,gain_change_time,first_delay_ns,adc_file,payload_file,ppm_a,ppm_b,",
+            "carrier_ratio,model_decode\n");
     return fd;
   endfunction
 
