@@ -4,12 +4,18 @@
 # =============================================================================
 
 import argparse
+import collections
 import json
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+
+# fakeregfile_128x64 in um, with its signal pins on the left edge in R0
+MACRO_SIZE = (8.36, 33.6)
+PIN_GROUPS = {"rdata_out": "read data", "wdata_in": "write data", "raddr_in": "read address",
+              "waddr_in": "write address", "wmask_in": "write mask"}
 
 
 def read_done(path):
@@ -45,6 +51,71 @@ def drc_markers(report):
         return None
     return sum(1 for line in report.read_text().splitlines()
                if line.startswith("violation type"))
+
+
+def def_macros_and_nets(path):
+    """Placed macros (x, y, orientation) and the macro pins of each net, from a DEF."""
+    text = path.read_text()
+    units = int(re.search(r"UNITS DISTANCE MICRONS (\d+)", text).group(1))
+    components = text[text.index("\nCOMPONENTS "):text.index("\nEND COMPONENTS")]
+    macros = {}
+    for match in re.finditer(r"- (\S+) (fakeregfile\S*)[^;]*?\+ (?:PLACED|FIXED) \( (-?\d+) (-?\d+) \) (\S+)",
+                             components):
+        name, _, x, y, orient = match.groups()
+        macros[name.replace("\\", "")] = (int(x) / units, int(y) / units, orient)
+    nets = text[text.index("\nNETS "):text.index("\nEND NETS")]
+    net_pins = {}
+    for block in re.split(r"\n\s*- ", nets)[1:]:
+        name = block.split(None, 1)[0].replace("\\", "")
+        pins = [(inst.replace("\\", ""), pin) for inst, pin in
+                re.findall(r"\( (\S+) (\S+) \)", block.split("+ ROUTED")[0])]
+        net_pins[name] = [(inst, pin) for inst, pin in pins if inst in macros]
+    return macros, net_pins
+
+
+def drc_breakdown(report, def_file):
+    """Router violations by rule and layer, by place and, at a pin edge, by
+    macro, pin group and what the wire touches."""
+    text = report.read_text()
+    markers = re.findall(r"violation type: (.*?)\n\s*srcs: (.*?)\n\s*bbox = \(([-\d.]+), ([-\d.]+)\) - "
+                         r"\(([-\d.]+), ([-\d.]+)\) on Layer (\S+)", text)
+    if len(markers) != drc_markers(report):
+        raise ValueError(f"{report}: {drc_markers(report)} violations, {len(markers)} parsed")
+    macros, net_pins = def_macros_and_nets(def_file)
+    width, height = MACRO_SIZE
+    counts = {key: collections.Counter() for key in ("rule", "place", "macro", "pins", "touch")}
+    for rule, sources, x0, y0, x1, y1, layer in markers:
+        x, y = (float(x0) + float(x1)) / 2, (float(y0) + float(y1)) / 2
+        counts["rule"][f"{rule} on {layer}"] += 1
+        place = "away from the macros"
+        nearest = None
+        for name, (mx, my, orient) in macros.items():
+            dx = max(mx - x, 0.0, x - mx - width)
+            dy = max(my - y, 0.0, y - my - height)
+            if dx < 3.0 and dy < 0.5 and (nearest is None or dx < nearest[0]):
+                pin_x = mx if orient in ("N", "FS") else mx + width
+                nearest = (dx, name, abs(x - pin_x) < 3.0)
+        if nearest is not None:
+            place = "pin edge" if nearest[2] else "back edge"
+        counts["place"][place] += 1
+        if place != "pin edge":
+            continue
+        counts["macro"][nearest[1]] += 1
+        nets = [word[4:].replace("\\", "") for word in sources.split() if word.startswith("net:")]
+        groups = {PIN_GROUPS.get(pin.split("[")[0], "clock and enables")
+                  for net in nets for _, pin in net_pins.get(net, [])}
+        counts["pins"][", ".join(sorted(groups)) or "no macro pin"] += 1
+        signals = [net for net in nets if net not in ("VDD", "VSS")]
+        if len(signals) < len(nets):
+            touch = "power strap of the macro"
+        elif "inst:" in sources:
+            touch = "obstruction of the macro"
+        elif len(signals) > 1:
+            touch = "another signal wire"
+        else:
+            touch = "the same wire"
+        counts["touch"][touch] += 1
+    return len(markers), counts
 
 
 def eq_verdict(log):
@@ -150,6 +221,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--gate", action="store_true", help="include the netlist simulations")
+    parser.add_argument("--drc", action="store_true", help="sort each unit's router violations")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -178,6 +250,22 @@ def main():
     misses = [f"{row['unit']}: {miss}" for row in rows for miss in row["misses"]]
     misses += [f"{gate['check']}: {miss}" for gate in gates for miss in gate["misses"]]
     lines += [f"miss {miss}" for miss in misses]
+
+    if args.drc:
+        titles = {"rule": "rule and layer", "place": "place", "macro": "pin edge, by macro",
+                  "pins": "pin edge, by pin group", "touch": "pin edge, by what the wire meets"}
+        for unit in args.units:
+            reports = args.build / unit / "flow" / "reports" / "asap7" / f"mub_{unit}" / "base"
+            results = args.build / unit / "flow" / "results" / "asap7" / f"mub_{unit}" / "base"
+            report, def_file = reports / "5_route_drc.rpt", results / "6_final.def"
+            if not (report.is_file() and def_file.is_file()):
+                misses.append(f"mub_{unit}: no violation report or routed DEF to sort")
+                continue
+            total, counts = drc_breakdown(report, def_file)
+            lines.append(f"violations of mub_{unit}: {total}")
+            for key, title in titles.items():
+                lines.append(f"  {title}")
+                lines += [f"    {count:6d}  {name}" for name, count in counts[key].most_common()]
 
     text = "\n".join(lines) + "\n"
     print(text, end="")
