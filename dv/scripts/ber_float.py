@@ -38,7 +38,7 @@ CRC_FLAG = 0x0002
 OUTPUT_FIELDS = ["frame", "mapping", "ebn0_db", "ppm_a", "ppm_b", "bits", "rtl_errors", "rtl_lost",
                  "rtl_crc_ok", "float_errors", "float_lost", "float_crc_ok", "margin_db",
                  "margin_errors", "margin_lost", "sfd_pair", "carrier_step", "drift_ppm",
-                 "gain_settled", "model_decode", "payload_file", "adc_file"]
+                 "gain_settled", "weakest", "model_decode", "payload_file", "adc_file"]
 
 
 class RecordError(Exception):
@@ -123,6 +123,12 @@ def decode_record(task):
     result, acquisition = receive_frame(samples, n_rep, carrier_ratio=carrier_ratio)
     float_errors, float_lost = count_errors(result, payload)
 
+    # Smallest soft value of the payload, relative to the median
+    weakest = ""
+    if not float_lost and result.payload_llr is not None:
+        magnitude = np.abs(result.payload_llr[:8 * len(payload)])
+        weakest = f"{magnitude.min() / max(np.median(magnitude), 1e-12):.4f}"
+
     # Same samples, noise raised by the margin
     margin = dict.fromkeys(("margin_db", "margin_errors", "margin_lost"), "")
     if margin_db is not None:
@@ -161,6 +167,7 @@ def decode_record(task):
         "carrier_step": "" if acquisition is None else f"{acquisition.carrier_step:.3e}",
         "drift_ppm": "" if acquisition is None else f"{1e6 * acquisition.drift:.4f}",
         "gain_settled": settled,
+        "weakest": weakest,
         "model_decode": row.get("model_decode", ""),
         "payload_file": row.get("payload_file", "payload.hex"),
         "adc_file": row["adc_file"],

@@ -10,7 +10,10 @@ its CRC-32 fails. The model column is the reference model's own decode of
 the transmitted DAC samples (model_decode of the vector set), which holds
 the DAC's rounding and saturation and nothing of the channel.
 
-Every failed frame is listed. For a frame that the RTL fails and the float
+Every failed frame is listed, with the rank of the float receiver's weakest
+soft value (the smallest payload LLR magnitude over the median, ber_float's
+weakest column) among all frames, rank 1 being the frame nearest to failing.
+For a frame that the RTL fails and the float
 receiver decodes, the float receiver is run again on the recorded samples,
 and its soft values are printed at the bits that the RTL delivered wrong
 (delivered_<n>.hex of the record), against the smallest magnitude over the
@@ -124,14 +127,27 @@ def main(argv=None):
     print(f"  both receivers fail {len(rtl_failed) - len(rtl_only)}, RTL only {len(rtl_only)}, "
           f"float only {len(float_only)}")
 
+    # Rank by the float receiver's weakest soft value, lost or failed frames first
+    def weakness(row):
+        if not row["float_crc_ok"] or not row.get("weakest"):
+            return -1.0
+        return float(row["weakest"])
+    ranked = sorted(rows, key=weakness)
+    rank = {id(row): index + 1 for index, row in enumerate(ranked)}
+
     failed = {(str(row["folder"]), row["frame"]): row
               for row in rtl_failed + float_failed + model_failed}
     if failed:
         print(f"  {'record':44s}  {'frame':>5}  {'payload':16s}  {'RTL err':>7}  "
-              f"{'float err':>9}  {'model':>5}")
-    for row in failed.values():
+              f"{'float err':>9}  {'model':>5}  {'weakest':>8}  {'rank':>5}")
+    for row in sorted(failed.values(), key=lambda row: rank[id(row)]):
         print(f"  {row['folder'].name:44s}  {row['frame']:>5}  {row['payload_file']:16s}  "
-              f"{row['rtl_errors']:7d}  {row['float_errors']:9d}  {row.get('model_decode', ''):>5}")
+              f"{row['rtl_errors']:7d}  {row['float_errors']:9d}  {row.get('model_decode', ''):>5}"
+              f"  {row.get('weakest') or '-':>8}  {rank[id(row)]:5d}")
+    if rtl_failed:
+        worst = max(rank[id(row)] for row in rtl_failed)
+        print(f"  the RTL fails {len(rtl_failed)} of the {worst} frames with the weakest float "
+              f"soft values, and none beyond rank {worst}")
 
     for row in rtl_only:
         print(f"{row['folder'].name} frame {row['frame']}: float receiver decodes, RTL fails")
