@@ -99,7 +99,9 @@ endef
 # second call starts again from the floorplan. flow.done holds the exit code
 # and the run time in seconds. Where the route ends with violations, the
 # routed design is timed on estimated wires for the record.
-$(PNR_BUILD)/%/flow.done: $(PNR_BUILD)/%/syn.done $(PNR_CONFIG) syn/layout_report.tcl
+.SECONDEXPANSION:
+$(PNR_BUILD)/%/flow.done: $(PNR_BUILD)/%/syn.done $(PNR_CONFIG) syn/layout_report.tcl \
+                          $$(wildcard $$(dir $(PNR_CONFIG))mub_$$*_macros.tcl)
 	@rm -rf $(PNR_BUILD)/$*/flow
 	@mkdir -p $(PNR_BUILD)/$*/flow
 	@echo "pnr flow mub_$* (log in $(PNR_BUILD)/$*/flow.log)"
@@ -173,10 +175,10 @@ pnr: $(PNR_SRC)/COMMIT
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(PNR_BUILD)/$$unit/eq.done; \
 	done; \
 	$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) pnr-gate; \
-	$(PYTHON) $(PNR_MK_DIR)pnr_report.py --build $(PNR_BUILD) --gate $(PNR_UNITS)
+	$(PYTHON) $(PNR_MK_DIR)pnr_report.py --build $(PNR_BUILD) --gate --drc $(PNR_UNITS)
 
 pnr-report:
-	@$(PYTHON) $(PNR_MK_DIR)pnr_report.py --build $(PNR_BUILD) --gate $(PNR_UNITS)
+	@$(PYTHON) $(PNR_MK_DIR)pnr_report.py --build $(PNR_BUILD) --gate --drc $(PNR_UNITS)
 
 # ------------------------------------------------------------------------------
 # Synthesized top in the simulator
