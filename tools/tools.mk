@@ -2,11 +2,13 @@
 # tools.mk : commands of the simulator, synthesis and equivalence tools
 # ==============================================================================
 
-# Simulator: compile and run in one step, exit 1 on an error or failed assertion
+# Simulator: compile and run in one step, exit 1 on an error or failed assertion.
+# One thread a run: the runs go side by side, and the simulator's default of
+# one thread a core took about a third more processor time for the same runs.
 SIM            ?= poppy sim
 SIM_SEED_OPT   ?= --seed
 SIM_TOP_OPT    ?= --top
-SIM_FLAGS      ?= --timescale 1ns/1ps
+SIM_FLAGS      ?= --timescale 1ns/1ps --threads 1 --build-threads 1
 SIM_RANDINIT   ?= --two-state=random:{seed} --two-state-module
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
