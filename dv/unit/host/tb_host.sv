@@ -2155,18 +2155,15 @@ module tb_host;
           data, err, waits, expected, expect_err, expect_waits));
   endtask
 
-  function automatic logic [31:0] info_word(input int peak_bin, input int pairs, input bit valid,
-                                            input bit group);
-    return 32'(peak_bin) | (32'(pairs) << 16) | (32'(valid) << 24) | (32'(group) << 25);
+  function automatic logic [31:0] info_word(input int peak_bin, input int pairs, input bit valid);
+    return 32'(peak_bin) | (32'(pairs) << 16) | (32'(valid) << 24);
   endfunction
 
-  task automatic set_estimate(input bit readable, input int peak_bin, input int pairs,
-                              input bit group);
+  task automatic set_estimate(input bit readable, input int peak_bin, input int pairs);
     @(negedge clk);
     cir_rsp.readable = readable;
     cir_rsp.peak_bin = 10'(peak_bin);
     cir_rsp.pairs    = 7'(pairs);
-    cir_rsp.group    = group;
   endtask
 
   task automatic test_cir();
@@ -2194,10 +2191,11 @@ module tb_host;
     for (int i = 1; i < 4; i++) wr(A_CIR_CTRL + 12'(4 * i), 32'hFFFF_FFFF, 4'hF, 1'b1);
 
     // Summary fields
-    set_estimate(1'b1, 10'h2A5, 7'h3C, 1'b1);
-    cir_read(A_CIR_INFO, info_word(10'h2A5, 7'h3C, 1'b1, 1'b1), 1'b0, 0, "CIR_INFO group");
-    set_estimate(1'b1, 10'h3FF, 7'h7F, 1'b0);
-    cir_read(A_CIR_INFO, info_word(10'h3FF, 7'h7F, 1'b1, 1'b0), 1'b0, 0, "CIR_INFO main");
+    // Bit 25 is reserved and reads 0
+    set_estimate(1'b1, 10'h2A5, 7'h3C);
+    cir_read(A_CIR_INFO, info_word(10'h2A5, 7'h3C, 1'b1), 1'b0, 0, "CIR_INFO");
+    set_estimate(1'b1, 10'h3FF, 7'h7F);
+    cir_read(A_CIR_INFO, info_word(10'h3FF, 7'h7F, 1'b1), 1'b0, 0, "CIR_INFO at full scale");
 
     // Byte strobes of CIR_CTRL
     bin_model = 32'h0;
@@ -2250,7 +2248,7 @@ module tb_host;
     cir_latency = 4;
 
     // Reset in the wait states of a read
-    set_estimate(1'b1, 10'h100, 7'd8, 1'b0);
+    set_estimate(1'b1, 10'h100, 7'd8);
     wr(A_CIR_CTRL, 32'd300);
     cir_latency = 8;
     @(negedge clk);
