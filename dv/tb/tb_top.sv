@@ -950,6 +950,8 @@ module tb_top;
       "rx_errors":         test_rx_errors();
       "rx_backpressure":   test_rx_backpressure();
       "rx_drop_header":    test_rx_drop_header();
+      "rx_hdr_gap":        test_rx_hdr_gap();
+      "rx_short_est":      test_rx_short_est();
       default:             fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -825,3 +825,445 @@
     end
     rx_check_counts("after the last frame", delivered + 1, header_errors, dropped);
   endtask
+
+  // ===========================================================================
+  // Acquisitions and SFDs of B
+  // ===========================================================================
+  // With RX_ACQ and RX_SFD the only enabled causes, o_irq rises in the clock
+  // after one of these events. The status is read and cleared at once, and
+  // read again while o_irq stays high.
+  logic [39:0] rx_acq_times[$];
+  logic [39:0] rx_sfd_times[$];
+
+  task automatic rx_acq_watch();
+    logic [31:0] events;
+    logic [31:0] causes;
+    causes = 32'(1) << IRQ_RX_ACQ | 32'(1) << IRQ_RX_SFD;
+    apb[1].write(REG_IRQ_ENABLE, causes);
+    forever begin
+      @(posedge dev_b.clk);
+      if (dev_b.rst_n === 1'b1 && dev_b.irq === 1'b1) begin
+        logic [39:0] when;
+        when = dev_b.dev_time - 40'(192);
+        apb[1].read(REG_IRQ_STATUS, events);
+        events &= causes;
+        if (events != 0) apb[1].write(REG_IRQ_STATUS, events);
+        if (events[IRQ_RX_ACQ]) rx_acq_times.push_back(when);
+        if (events[IRQ_RX_SFD]) rx_sfd_times.push_back(when);
+        repeat (2) @(posedge dev_b.clk);
+      end
+    end
+  endtask
+
+  // source sample whose arrival at B's ADC falls at B's device time t
+  function automatic longint rx_source_index(logic [39:0] t, longint reference);
+    logic [39:0] at_reference;
+    at_reference = rx_map.time_at(arrival_ns(dev_a, reference, rx_first_path_ns()));
+    return reference + time_diff(t, at_reference) / 64;
+  endfunction
+
+  // Preamble pair of a frame on which an acquisition was confirmed. The
+  // acquisition comes about 1,040 samples after the confirmed pair's a peak,
+  // which is the last chip of a, 1,022 samples into the pair.
+  localparam int RX_ACQ_AFTER_PAIR = 1022 + 1040;
+
+  function automatic int rx_acq_pair(logic [39:0] t, longint start, output longint residual);
+    longint offset;
+    int     pair;
+    offset   = rx_source_index(t, start) - start - RX_ACQ_AFTER_PAIR;
+    pair     = int'($floor(real'(offset) / 2048.0 + 0.5));
+    residual = offset - 2048 * longint'(pair);
+    return pair;
+  endfunction
+
+  // Outcome of a frame of n_rep preamble pairs acquired on pair k, from
+  // the estimate's stop table. The estimate starts on pair_num 4 and the
+  // first SFD pair is negative, so it takes z = n_rep - 4 - k pairs. Pair
+  // n_cir must be taken and found positive for a whole estimate. A short
+  // one keeps the whole groups folded before the SFD, and with none folded
+  // it is empty and the timestamp invalid.
+  function automatic int rx_pairs_taken(int n_rep, int pair);
+    return n_rep - 4 - pair;
+  endfunction
+
+  function automatic void rx_short_outcome(int taken, int n_cir, output int pairs,
+                                           output logic [15:0] flags);
+    flags = '0;
+    if (taken > n_cir) begin
+      pairs = n_cir;
+      return;
+    end
+    flags[FLAG_SHORT_EST] = 1'b1;
+    pairs                 = taken >= 3 ? 2 * ((taken - 1) / 2) : 0;
+    if (pairs == 0) flags[FLAG_TS_INVALID] = 1'b1;
+  endfunction
+
+  task automatic rx_wait_state(string label, int state);
+    logic [31:0] status;
+    int          polls;
+    polls = 0;
+    do begin
+      apb[1].read(REG_STATUS, status);
+      polls++;
+      if (status[2:0] != state) repeat (100) @(posedge dev_b.clk);
+    end while (status[2:0] != state && polls < 400);
+    if (status[2:0] != state)
+      fail($sformatf("%s: B in state %0d, expected %0d", label, status[2:0], state));
+  endtask
+
+  function automatic string rx_describe(mub_tb_rx_pkt pkt);
+    return $sformatf("flags %h, rate %0d, MAC header %0d, payload %0d, %0d octets, timestamp %h",
+                     pkt.flags(), pkt.rate(), pkt.mhr_len(), pkt.payload_len(),
+                     pkt.octets.size(), pkt.timestamp());
+  endfunction
+
+  // ===========================================================================
+  // Header error in continuous mode, then a good frame after a gap
+  // ===========================================================================
+  // Each +vecs frame fails its HCS and its payload section is on air in
+  // full. The +good frame follows it after each +gaps gap, in samples from
+  // the failed frame's last sample. B listens in continuous mode and must
+  // give the failed frame's flagged trailer, nothing for its data section,
+  // and the good frame whole. A commit on B after the header error gives
+  // the good frame the next generation. A lower +det_threshold makes B
+  // acquire on the data section more often, so that a track is more likely
+  // to be open when the good frame arrives.
+  task automatic test_rx_hdr_gap();
+    string        names[$];
+    string        good_name;
+    string        gap_list;
+    string        gap_items[$];
+    int           gaps[$];
+    rx_fault_t    good;
+    rx_fault_t    fault;
+    rx_fault_t    faults[$];
+    int           threshold;
+    vec_names(names);
+    if (!$value$plusargs("good=%s", good_name)) good_name = "";
+    if (!$value$plusargs("gaps=%s", gap_list)) gap_list = "";
+    split_list(gap_list, gap_items);
+    foreach (gap_items[i]) gaps.push_back(int'(parse_number(gap_items[i])));
+    if (good_name == "" || gaps.size() == 0) fail("header-gap test needs +good and +gaps");
+    if (!rx_load_fault(good_name, good)) return;
+    if (good.flags != 0) fail($sformatf("frame %s is not a good frame", good_name));
+    foreach (names[i]) if (rx_load_fault(names[i], fault)) faults.push_back(fault);
+
+    rx_take_channel();
+    fork
+      rx_acq_watch();
+    join_none
+    rx_listen(good.vec.n_rep);
+    if ($value$plusargs("det_threshold=%d", threshold)) begin
+      apb[1].write(REG_DET_THRESHOLD, 32'(threshold));
+      note($sformatf("B's detection threshold %0d/256 of the noise mean", threshold));
+    end
+
+    foreach (faults[f]) begin
+      if (!faults[f].flags[FLAG_HCS_ERR])
+        fail($sformatf("frame %s: not an HCS failure", faults[f].name));
+      foreach (gaps[g]) begin
+        string        label;
+        longint       start[2];
+        longint       data_end;
+        logic [39:0]  arm_mark;
+        logic [31:0]  irq_status;
+        mub_tb_rx_pkt pkt;
+        int           data_tracks;
+        int           generation[2];
+        int           first_acq;
+        int           first_sfd;
+        int           state_at_good;
+        int           good_pair;
+        int           good_pairs;
+        logic [15:0]  good_flags;
+        longint       residual;
+        label = $sformatf("frame %s, gap %0d samples", faults[f].name, gaps[g]);
+        note($sformatf("%s: rate %0d, MAC header %0d, payload %0d, %0d samples, then frame %s",
+                       label, faults[f].vec.rate, faults[f].vec.mhr_len,
+                       faults[f].vec.payload_len, faults[f].vec.samples, good_name));
+
+        // both frames queued with the gap between them
+        rx_wait_listen(label);
+        apb[1].write(REG_RX_COUNTS, 32'hFFFF_FFFF);
+        apb[1].write(REG_IRQ_STATUS, 32'h0000_03FF);
+        first_acq = rx_acq_times.size();
+        first_sfd = rx_sfd_times.size();
+        start[0]  = rx_source.samples_seen + rx_source.play_re.size() + 24;
+        start[1]  = start[0] + faults[f].vec.samples + gaps[g];
+        rx_source.pause(24);
+        rx_source.play(faults[f].vec, 1.0);
+        rx_source.pause(gaps[g]);
+        rx_source.play(good.vec, 1.0);
+        generation[0] = mac[1].generation;
+        state_at_good = -1;
+        fork
+          begin
+            logic [31:0] status;
+            rx_wait_source_sample(start[1] + 300);
+            apb[1].read(REG_STATUS, status);
+            state_at_good = int'(status[2:0]);
+          end
+        join_none
+
+        // the failed frame's trailer, then a commit while its data is on air
+        rx_wait_packets(1, 4 * (start[1] - rx_source.samples_seen) / 3 + 40000);
+        if (rx_done_b.size() == 0) begin
+          fail($sformatf("%s: no packet for the failed frame", label));
+        end else begin
+          pkt = rx_done_b.pop_front();
+          rx_check_fault($sformatf("%s, failed frame", label), pkt, faults[f], start[0]);
+          if (pkt.generation() != generation[0])
+            fail($sformatf("%s, failed frame: generation %0d, expected %0d", label,
+                           pkt.generation(), generation[0]));
+        end
+        if (rx_source.samples_seen < start[1] - 3000) begin
+          mac[1].shadow.rate = (mac[1].shadow.rate + 1) % 6;
+          mac[1].write_shadow();
+          mac[1].commit();
+        end else begin
+          fail($sformatf("%s: the failed frame's trailer came after its data section", label));
+        end
+        generation[1] = mac[1].generation;
+
+        // the good frame, and nothing else
+        while (!rx_source.idle()) @(posedge dev_a.clk);
+        rx_wait_packets(1, 20000);
+        repeat (3000) @(posedge dev_b.clk);
+        if (rx_done_b.size() != 1) begin
+          fail($sformatf("%s: %0d packets after the failed frame's trailer, expected 1", label,
+                         rx_done_b.size()));
+          foreach (rx_done_b[i])
+            note($sformatf("%s: packet %0d: %s", label, i + 1, rx_describe(rx_done_b[i])));
+        end
+
+        // The good frame's acquisition sets its estimate. A track still open
+        // on the data section ends at the first pair that holds the stronger
+        // preamble, the search refills within a pair, and detection and
+        // confirmation take the next two, one more with the window's delay.
+        good_pair = -1;
+        for (int i = first_acq; i < rx_acq_times.size(); i++)
+          if (rx_source_index(rx_acq_times[i], start[0]) >= start[1]
+              && rx_source_index(rx_acq_times[i], start[0]) < start[1] + good.vec.sfd_offset)
+            good_pair = rx_acq_pair(rx_acq_times[i], start[1], residual);
+        if (good_pair < 0) begin
+          fail($sformatf("%s: no acquisition on the good frame", label));
+        end else begin
+          rx_short_outcome(rx_pairs_taken(good.vec.n_rep, good_pair), mac[1].active.n_cir,
+                           good_pairs, good_flags);
+          note($sformatf("%s: good frame acquired on pair %0d (%0d samples off), flags %h expected",
+                         label, good_pair, residual, good_flags));
+          if (good_pair > 5)
+            fail($sformatf("%s: good frame acquired on pair %0d, expected by pair 5", label,
+                           good_pair));
+        end
+        if (rx_done_b.size() > 0 && good_pair >= 0) begin
+          pkt = rx_done_b.pop_back();
+          rx_check_whole($sformatf("%s, good frame", label), pkt, good.vec, generation[1],
+                         good_flags);
+          if (pkt.tuser != (good_flags != 0))
+            fail($sformatf("%s, good frame: TUSER %0b", label, pkt.tuser));
+          if (!good_flags[FLAG_TS_INVALID])
+            rx_check_timestamp($sformatf("%s, good frame", label), pkt, start[1],
+                               good.vec.sfd_offset);
+          if (pkt.flags() == good_flags && good_pairs > 0)
+            check_estimate(apb[1], channel[1], $sformatf("%s, good frame", label), good_pairs);
+          if (good_flags[FLAG_SHORT_EST]) cover_hit("rx_hdr_gap_short_est");
+        end
+        rx_done_b.delete();
+
+        // counters and events
+        rx_check_counts(label, 2, 1, 0);
+        apb[1].read(REG_IRQ_STATUS, irq_status);
+        if (!irq_status[IRQ_RX_HDR_ERR] || !irq_status[IRQ_RX_DONE])
+          fail($sformatf("%s: IRQ_STATUS %h", label, irq_status));
+
+        // where B acquired
+        data_tracks = 0;
+        data_end    = start[0] + faults[f].vec.samples;
+        for (int i = first_acq; i < rx_acq_times.size(); i++) begin
+          longint index, offset;
+          int     pair;
+          index = rx_source_index(rx_acq_times[i], start[0]);
+          if (index < start[0] + faults[f].vec.sfd_offset) begin
+            pair = rx_acq_pair(rx_acq_times[i], start[0], offset);
+            note($sformatf("%s: acquisition on pair %0d of the failed frame", label, pair));
+          end else if (index < data_end + 1024) begin
+            data_tracks++;
+            note($sformatf("%s: acquisition %0d samples into the failed frame's data section",
+                           label, index - start[0] - faults[f].vec.sfd_offset));
+          end else if (index < start[1]) begin
+            note($sformatf("%s: acquisition in the gap, %0d samples before the good frame",
+                           label, start[1] - index));
+          end else begin
+            pair = rx_acq_pair(rx_acq_times[i], start[1], offset);
+            note($sformatf("%s: acquisition on pair %0d of the good frame (%0d samples off)",
+                           label, pair, offset));
+          end
+        end
+        if (data_tracks > 0) cover_hit("rx_hdr_gap_data_track");
+        for (int i = first_sfd; i < rx_sfd_times.size(); i++) begin
+          longint index;
+          index = rx_source_index(rx_sfd_times[i], start[0]);
+          if (index < data_end) begin
+            if (i != first_sfd)
+              note($sformatf("%s: SFD found %0d samples into the failed frame's data section",
+                             label, index - start[0] - faults[f].vec.sfd_offset));
+          end else begin
+            note($sformatf("%s: SFD found %0d samples after the good frame's SFD reference",
+                           label, index - start[1] - good.vec.sfd_offset));
+          end
+        end
+
+        // a track on the data section still open when the good frame came
+        if (state_at_good < 0) fail($sformatf("%s: B's state at the good frame not read", label));
+        else note($sformatf("%s: B in state %0d as the good frame arrived", label,
+                            state_at_good));
+        if (state_at_good == STATE_RX_FRAME) cover_hit("rx_hdr_gap_track_at_preamble");
+        cover_hit(gaps[g] < 2048 ? "rx_hdr_gap_clocks" : "rx_hdr_gap_pairs");
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Short channel estimate after a late arm
+  // ===========================================================================
+  // B listens in single mode with N_cir pairs and is armed late into the
+  // preamble of each frame, so that the SFD stops the estimate after z of
+  // its pairs (+taken gives the z aimed at). z follows from the pair on
+  // which the acquisition seen on o_irq was confirmed, and the expected
+  // flags and pairs from the estimate's stop table (rx_short_outcome). Every
+  // estimate that B offers for reading must pass the sidelobe bound of a
+  // single path. With no group folded (z of 1 or 2) the estimate is empty
+  // and a CIR_RE read is refused.
+  task automatic test_rx_short_est();
+    string        names[$];
+    string        taken_list;
+    string        taken_items[$];
+    int           taken[$];
+    int           n_cir;
+    int           tries;
+    real          arm_pairs;
+    mub_tb_tx_vec vec;
+    mub_tb_cir    estimate;
+    vec_names(names);
+    vec = load_vec(names[0]);
+    if (!$value$plusargs("n_cir=%d", n_cir)) n_cir = 16;
+    if (!$value$plusargs("tries=%d", tries)) tries = 3;
+    if (!$value$plusargs("taken=%s", taken_list)) taken_list = "";
+    split_list(taken_list, taken_items);
+    foreach (taken_items[i]) taken.push_back(int'(parse_number(taken_items[i])));
+    if (taken.size() == 0) fail("short-estimate test needs +taken");
+    if (vec.n_rep < n_cir + 8) fail($sformatf("N_rep %0d is under N_cir + 8", vec.n_rep));
+    estimate = cir_checker(apb[1]);
+
+    rx_take_channel();
+    fork
+      rx_acq_watch();
+    join_none
+    mac[1].shadow.rx_continuous = 1'b0;
+    mac[1].shadow.n_cir         = n_cir;
+    configure(1, vec.rate, vec.mhr_len, vec.n_rep);
+    apb[1].write(REG_RX_COUNTS, 32'hFFFF_FFFF);
+
+    // B detects the first pair whose b peak reaches it after the arm, and
+    // the next pair confirms it, so an arm half a pair ahead of pair k aims
+    // at k. The arm is moved by the miss for the next try.
+    foreach (taken[t]) begin
+      int target_pair;
+      bit reached;
+      target_pair = vec.n_rep - 4 - taken[t];
+      arm_pairs   = real'(target_pair) - 0.5;
+      reached     = 1'b0;
+      for (int attempt = 0; attempt < tries && !reached; attempt++) begin
+        string            label;
+        longint           start;
+        longint           residual;
+        logic [39:0]      arm_at;
+        logic [39:0]      armed;
+        int               first_acq;
+        int               pair;
+        int               z;
+        int               pairs_expected;
+        logic [15:0]      flags_expected;
+        mub_tb_rx_pkt     pkt;
+        mub_tb_cir_info_t info;
+        bit               ok;
+        label = $sformatf("aim %0d pairs taken, arm %.1f pairs in", taken[t], arm_pairs);
+
+        // the frame, and B armed at the chosen point of its preamble
+        rx_wait_state(label, STATE_IDLE);
+        first_acq = rx_acq_times.size();
+        start     = rx_source.samples_seen + rx_source.play_re.size() + 3000;
+        rx_source.pause(3000);
+        rx_source.play(vec, 1.0);
+        arm_at = rx_map.time_at(arrival_ns(dev_a, start, rx_first_path_ns()))
+                 + 40'(longint'(64.0 * 2048.0 * arm_pairs));
+        while (time_diff(dev_b.dev_time, arm_at) < -192 * 4) @(posedge dev_b.clk);
+        mac[1].rx_start();
+        armed = apb[1].access_time;
+        while (!rx_source.idle()) @(posedge dev_a.clk);
+        rx_wait_packets(1, 20000);
+        repeat (2000) @(posedge dev_b.clk);
+
+        // acquired pair and pairs taken
+        if (rx_acq_times.size() != first_acq + 1) begin
+          fail($sformatf("%s: %0d acquisitions, expected one", label,
+                         rx_acq_times.size() - first_acq));
+          rx_done_b.delete();
+          break;
+        end
+        pair = rx_acq_pair(rx_acq_times[first_acq], start, residual);
+        z    = vec.n_rep - 4 - pair;
+        note($sformatf("%s: armed %0d samples into the frame, acquired on pair %0d (%0d samples off), %0d pairs taken",
+                       label, rx_source_index(armed, start) - start, pair, residual, z));
+        if (residual > 512 || residual < -512)
+          fail($sformatf("%s: acquisition %0d samples from the expected point of pair %0d",
+                         label, residual, pair));
+        if (z < 1) begin
+          note($sformatf("%s: acquired too late for an estimate pair", label));
+          rx_done_b.delete();
+          arm_pairs -= 2.0;
+          continue;
+        end
+
+        // expected outcome
+        rx_short_outcome(z, n_cir, pairs_expected, flags_expected);
+
+        // the packet
+        if (rx_done_b.size() != 1) begin
+          fail($sformatf("%s: %0d packets from B, expected 1", label, rx_done_b.size()));
+          foreach (rx_done_b[i])
+            note($sformatf("%s: packet %0d: %s", label, i + 1, rx_describe(rx_done_b[i])));
+        end
+        if (rx_done_b.size() > 0) begin
+          pkt = rx_done_b.pop_front();
+          rx_check_whole(label, pkt, vec, mac[1].generation, flags_expected);
+          if (!flags_expected[FLAG_TS_INVALID]) rx_check_timestamp(label, pkt, start,
+                                                                   vec.sfd_offset);
+        end
+        rx_done_b.delete();
+
+        // The estimate that B offers must hold whole groups and pass the bound
+        // of a single path. With no group folded nothing can be read.
+        if (pairs_expected > 0) begin
+          estimate.check_single_path(label, channel[1], pairs_expected, 1'b1);
+        end else begin
+          logic [31:0] data;
+          estimate.read_info(info);
+          if (info.valid) begin
+            fail($sformatf("%s: CIR_INFO %h after an estimate with no whole group", label,
+                           info.word));
+            estimate.read_estimate(info, 1'b1, ok);
+            if (ok) estimate.check_sidelobes(label, info, channel[1]);
+          end else begin
+            apb[1].read(REG_CIR_RE, data, 1'b1);
+            if (data != 0) fail($sformatf("%s: refused CIR_RE read returned %h", label, data));
+          end
+        end
+        cover_hit($sformatf("rx_short_est_taken_%0d", z));
+        reached = z == taken[t];
+        if (!reached) arm_pairs += real'(z - taken[t]);
+      end
+      if (!reached) fail($sformatf("no frame with %0d pairs taken in %0d tries", taken[t], tries));
+    end
+  endtask
