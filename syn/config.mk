@@ -31,22 +31,40 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ------------------------------------------------------------------------------
 # Floorplan and placement
 # ------------------------------------------------------------------------------
-# The two largest units with macros routed better in a larger core at their
-# second attempt (mub_rake clean instead of 203 violations).
-ifneq ($(filter mub_acq mub_rake,$(DESIGN_NAME)),)
-export CORE_UTILIZATION  = 30
+# A unit with register-file macros has a fixed die, the one that its core
+# utilization gave before, so that the macro positions of its placement file
+# hold. syn/macro_placement.py reads the cores below and writes the files.
+DIE_mub_rx    = 0 0 109.317 109.317
+CORE_mub_rx   = 2.052 2.160 107.298 107.190
+DIE_mub_tx    = 0 0 122.456 122.456
+CORE_mub_tx   = 2.052 2.160 120.420 120.420
+DIE_mub_cir   = 0 0 180.703 180.703
+CORE_mub_cir  = 2.052 2.160 178.686 178.470
+DIE_mub_acq   = 0 0 224.099 224.099
+CORE_mub_acq  = 2.052 2.160 222.048 221.940
+
+ifneq ($(DIE_$(DESIGN_NAME)),)
+export DIE_AREA            = $(DIE_$(DESIGN_NAME))
+export CORE_AREA           = $(CORE_$(DESIGN_NAME))
+export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)$(DESIGN_NAME)_macros.tcl)
+
+# The macro columns stand with their backs on the left and right core edges,
+# so the ports go to the top and bottom edges.
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+else
+ifeq ($(DESIGN_NAME),mub_rake)
+export CORE_UTILIZATION    = 30
+endif
+export CORE_UTILIZATION   ?= 40
+export CORE_ASPECT_RATIO  ?= 1
+export CORE_MARGIN        ?= 2
 endif
 
-export CORE_UTILIZATION  ?= 40
-export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN       ?= 2
-export PLACE_DENSITY     ?= 0.55
+export PLACE_DENSITY      ?= 0.55
 
-# The register-file macros have all 210 pins on one side edge in M4, 48 nm
-# from their own M4 power straps, and the router leaves violations at that
-# edge. A wider halo left more of them (830 instead of 96 in mub_rx at 6 um,
-# 532 instead of 180 in mub_tx at 16 by 2 um), so 2 um stays.
-export MACRO_PLACE_HALO  ?= 2 2
+# Cells keep 2 um off the pin edge of each macro (the halos of the placement
+# files), and wider halos left more router violations.
+export MACRO_PLACE_HALO   ?= 2 2
 
 # ------------------------------------------------------------------------------
 # Timing repair
