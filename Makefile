@@ -82,6 +82,7 @@ elab:
 	  top=$${b%%:*}; flist=$${b#*:}; \
 	  echo "elab $$top"; \
 	  $(ELAB) --top $$top $(ELAB_FLAGS) $(addprefix --ours ,$(shell sed 's|^|rtl/macros/|' $(MACROS_F))) \
+	    $(addprefix --blackbox ,$(basename $(shell cat $(MACROS_F)))) \
 	    -F $(COMMON_F) -F $$flist; \
 	done
 

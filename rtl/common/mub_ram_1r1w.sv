@@ -104,4 +104,10 @@ module mub_ram_1r1w #(
   wr_range_a : assert property (@(posedge i_clk) (i_wr_en === 1'b1) |-> 32'(i_wr_addr) < DEPTH);
   rd_range_a : assert property (@(posedge i_clk) (i_rd_en === 1'b1) |-> 32'(i_rd_addr) < DEPTH);
 
+  // Read and write on one address in one clock. The macro leaves that read
+  // undefined and the flops return the old word, so both builds refuse it. The
+  // wrapper has no reset, and every user holds both enables low in reset.
+  collision_a : assert property (@(posedge i_clk)
+      (i_wr_en === 1'b1) && (i_rd_en === 1'b1) |-> i_wr_addr != i_rd_addr);
+
 endmodule
