@@ -184,3 +184,20 @@ rxhdr from the back end gives the index of the frame's last sample once
 the header is decoded (valid), and stop when the frame ends early
 (a header error). Rake stops its frame at either, and acquisition uses
 end_idx for release_fe.
+
+4 Memories
+==========
+
+The units' RAMs are instances of mub_ram_1r1w, which keeps an array of up
+to 4,096 bits in flops and builds a larger one from 128 x 64 register-file
+macros. Read data appears in the clock after i_rd_en and holds until the
+next read. A read and a write of the same address in the same clock are
+not allowed in either build, because the macro leaves that read undefined
+while the flops return the old word, and the two builds would then differ.
+The wrapper's assertion collision_a checks this rule in every instance and
+in both builds. A unit that needs the word being written must bypass the
+RAM in its own logic, and a unit that does not use the read data of that
+clock must hold i_rd_en low. The wrapper has no reset, so every unit holds
+both enables low in reset. The elaboration check reads the macros as black
+boxes, as synthesis does, so the X of the macro's simulation model does not
+reach it.
