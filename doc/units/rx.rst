@@ -43,6 +43,13 @@ The read and write enables of both RAMs are gated with i_rst_n, so
 neither RAM is accessed while the unit is held in reset, also in the
 first clock after a random start state.
 
+Neither RAM reads the address that it writes in the same clock (design
+description, section 4). The RX buffer is read only for packets that
+have been closed, which lie behind the write pointer, and a full buffer
+takes no write. The transpose engine reads the block that is not being
+collected, and the overrun that would break this is caught by
+ccdm_keeps_up_a (section 2).
+
 2 CCDM inverse
 ==============
 

@@ -50,6 +50,12 @@ abort, so a packet written during a frame sees the FIFO as full earlier.
 A drop or a refused start frees the packet's words at once, or at the end
 of the frame in progress if there is one.
 
+Neither RAM reads the address that it writes in the same clock (design
+description, section 4). The octet reader starts only on a whole packet and
+stops at its last word, so it stays behind the write pointer. The length
+queue reads only while its RAM holds entries and takes no push while it is
+full, so its two pointers meet only when one of the two ports is idle.
+
 3 Commands and status
 =====================
 
