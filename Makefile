@@ -27,11 +27,33 @@ include dv/coverage.mk
 include dv/formal.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-sim elab sim \
-        mutants mutants-draw clean
+        mutants mutants-draw clean durations
 
 all: lint test elab
 
-ci: lint elab test mutants formal coverage
+# ------------------------------------------------------------------------------
+# CI: every step at once in one pool of JOBS slots
+# ------------------------------------------------------------------------------
+# The runners draw their slots from make's jobserver, so the steps share the
+# cores and none idles at a step's tail. Each step's output is kept in its log
+# and printed in step order at the end.
+CI_STEPS    := lint elab test-model test-sim mutants formal coverage
+CI_LOGS     := $(BUILD)/ci-steps
+PRE_CACHE   := $(BUILD)/pre-steps
+
+ci:
+	@rm -rf $(CI_LOGS)
+	+@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix ci-step-,$(CI_STEPS))
+	@$(PYTHON) dv/scripts/ci_steps.py summary --dir $(CI_LOGS) $(CI_STEPS)
+
+ci-step-%:
+	+@$(PYTHON) dv/scripts/ci_steps.py step --dir $(CI_LOGS) $* -- \
+	  $(MAKE) --no-print-directory -Otarget $*
+
+# Refresh the recorded run times from the last test, coverage and mutant runs
+durations:
+	$(PYTHON) dv/scripts/ci_steps.py durations $(BUILD)/tests/durations.tsv \
+	  $(COV_BUILD)/durations.tsv $(BUILD)/mutants/durations.tsv
 
 $(BUILD):
 	mkdir -p $@
@@ -66,7 +88,7 @@ test-model:
 	$(PYTHON) -m pytest -q dv/model dv/unit
 
 test-sim:
-	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS) --build $(BUILD)/tests $(TESTS)
+	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS) --build $(BUILD)/tests --pre-cache $(PRE_CACHE) $(TESTS)
 
 # One simulation by hand: make sim FLIST=... TB=... SEED=1 ARGS=+...
 sim: | $(BUILD)
@@ -90,7 +112,8 @@ elab:
 # Mutants
 # ------------------------------------------------------------------------------
 mutants:
-	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD)/mutants -j $(JOBS) $(if $(IDS),--ids $(IDS))
+	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD)/mutants -j $(JOBS) --pre-cache $(PRE_CACHE) \
+	  $(if $(IDS),--ids $(IDS))
 
 clean:
 	rm -rf $(BUILD)

@@ -12,7 +12,7 @@ COV_LISTS     ?= unit_acq unit_cir unit_fe unit_fp unit_host unit_rake unit_rx u
 # Build every bench with coverage, run its tests, merge and judge
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(COV_BUILD) -j $(COV_JOBS) \
-	  --seeds $(COV_SEEDS) --lists $(COV_LISTS)
+	  --seeds $(COV_SEEDS) --lists $(COV_LISTS) --pre-cache $(PRE_CACHE)
 
 # Judge the data of the last run again, after an exclusion changes
 coverage-report:

@@ -6,7 +6,6 @@
 entry carries a known issue."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
@@ -20,6 +19,10 @@ from pathlib import Path
 import yaml
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+import pool  # noqa: E402
+from run_tests import expected_seconds  # noqa: E402
+
 DEFAULT_LISTS = ["unit_acq", "unit_cir", "unit_fe", "unit_fp", "unit_host",
                  "unit_rake", "unit_rx", "unit_tx", "top", "integ"]
 DEFAULT_FLAGS = ("--binary --timing --assert --coverage-line --coverage-user "
@@ -29,6 +32,7 @@ EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 WAIVERS = ROOT / "rtl" / "lint_waivers.vlt"
 COVER_LINE = re.compile(r"^cover (\S+) (\d+)\s*$")
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+BUILD_SECONDS = 300.0
 
 
 # ------------------------------------------------------------------------------
@@ -78,14 +82,14 @@ def build_bench(key, filelist, top, build_root, flags, make_jobs):
     with log.open("w") as out:
         out.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
         out.flush()
-        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        code, cpu, _ = pool.run_timed(cmd, ROOT, out)
     binary = obj / f"V{key}"
-    if result.returncode != 0 or not binary.is_file():
-        return key, None, f"build exit {result.returncode} (see {log})", time.time() - start
-    return key, binary, "", time.time() - start
+    if code != 0 or not binary.is_file():
+        return key, None, f"build exit {code} (see {log})", time.time() - start, cpu
+    return key, binary, "", time.time() - start, cpu
 
 
-def run_one(test, seed, binary, build_root):
+def run_one(test, seed, binary, build_root, pre_cache=None):
     name = f"{test['name']}_s{seed}"
     run = build_root / "runs" / name
     run.mkdir(parents=True, exist_ok=True)
@@ -94,15 +98,15 @@ def run_one(test, seed, binary, build_root):
         data.unlink()
     log = run / "run.log"
     start = time.time()
+    cpu = 0.0
+
+    def result(status, why):
+        return name, status, why, time.time() - start, cpu
+
     with log.open("w") as out:
-        for step in test.get("pre", []):
-            cmd = expand(step, run)
-            out.write(f"$ {cmd}\n")
-            out.flush()
-            result = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out,
-                                    stderr=subprocess.STDOUT)
-            if result.returncode != 0:
-                return name, "FAIL", f"pre-step exit {result.returncode}", time.time() - start
+        code, cpu = pool.run_pre(test.get("pre", []), run, ROOT, out, pre_cache, expand)
+        if code:
+            return result("FAIL", f"pre-step exit {code}")
         cmd = [str(binary)] + [expand(str(p), run) for p in test.get("plusargs", [])]
         cmd += [f"+seed={seed}", f"+verilator+seed+{seed}"]
         if test.get("randinit"):
@@ -110,21 +114,20 @@ def run_one(test, seed, binary, build_root):
             cmd += ["+verilator+rand+reset+2"]
         out.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
         out.flush()
-        try:
-            result = subprocess.run(cmd, cwd=run, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=test.get("timeout", 900))
-        except subprocess.TimeoutExpired:
-            return name, "FAIL", "wall-clock time-out", time.time() - start
+        code, used, expired = pool.run_timed(cmd, run, out, timeout=test.get("timeout", 900))
+        cpu += used
+    if expired:
+        return result("FAIL", "wall-clock time-out")
     text = log.read_text(errors="replace")
-    if result.returncode != 0:
-        return name, "FAIL", f"exit {result.returncode}", time.time() - start
+    if code != 0:
+        return result("FAIL", f"exit {code}")
     if "TEST PASSED" not in text:
-        return name, "FAIL", "no TEST PASSED line", time.time() - start
+        return result("FAIL", "no TEST PASSED line")
     if "TEST FAILED" in text:
-        return name, "FAIL", "TEST FAILED line", time.time() - start
+        return result("FAIL", "TEST FAILED line")
     if not data.is_file():
-        return name, "FAIL", "no coverage data written", time.time() - start
-    return name, "PASS", "", time.time() - start
+        return result("FAIL", "no coverage data written")
+    return result("PASS", "")
 
 
 # ------------------------------------------------------------------------------
@@ -290,6 +293,10 @@ def main():
                         help="run these entries or lists again and keep the data of the others")
     parser.add_argument("--report-only", action="store_true",
                         help="judge the data of an earlier run again")
+    parser.add_argument("--pre-cache", default=None,
+                        help="folder where runs with the same pre-steps share their files")
+    parser.add_argument("--durations", default=str(pool.DURATIONS),
+                        help="recorded run times that set the order")
     args = parser.parse_args()
 
     build_root = Path(args.build).resolve()
@@ -315,8 +322,8 @@ def main():
     failures = []
     results = {}
 
-    # Benches are built one at a time, each taking two of the job slots, and
-    # every bench's runs start as soon as it is built
+    # Every bench is built with two job slots, and its runs start as soon as
+    # it is built
     if args.only:
         runs_now = [(t, s) for t, s in runs
                     if t["name"] in args.only or t["group"] in args.only]
@@ -333,41 +340,60 @@ def main():
             f"({time.strftime('%Y-%m-%d %H:%M UTC', time.gmtime())}), "
             f"{len(changed)} files under rtl/ changed since: {' '.join(changed) or 'none'}\n")
         benches = {}
-        for test in sorted({id(t): t for t, _ in runs_now}.values(),
-                           key=lambda t: t["group"] in ("top", "integ")):
+        for test, _ in runs_now:
             benches.setdefault(bench_key(test), (test["filelist"], test["top"]))
-        slots = threading.Semaphore(args.jobs)
+        # A run not yet recorded in coverage takes its time in the simulator
+        durations = pool.read_durations(args.durations)
+        for (kind, name), value in list(durations.items()):
+            if kind == "test":
+                durations.setdefault(("cover", name), value)
+        expected = expected_seconds(durations, "cover", runs_now)
+        record = pool.Record(build_root / "durations.tsv")
+        scheduler = pool.Scheduler(pool.Slots(args.jobs))
         build_slots = max(1, min(2, args.jobs))
+        lock = threading.Lock()
+        pool.install_stop_handlers()
 
-        def guarded(function, weight, *call):
-            for _ in range(weight):
-                slots.acquire()
+        def run_job(test, seed, binary):
             try:
-                return function(*call)
-            finally:
-                for _ in range(weight):
-                    slots.release()
+                name, status, why, secs, cpu = run_one(test, seed, binary, build_root,
+                                                       args.pre_cache)
+            except Exception as error:  # a run that cannot start fails
+                name, status, why, secs, cpu = (f"{test['name']}_s{seed}", "FAIL",
+                                                f"runner error: {error}", 0.0, 0.0)
+            record.add("cover", name, cpu, secs, status)
+            with lock:
+                results[name] = (status, why)
+                label = "KNOWN" if status == "FAIL" and known.get(name) else status
+                print(f"{label:5s} {name:48s} {secs:7.1f}s  {why}", flush=True)
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + 1) as pool:
-            futures = []
-            for key, (flist, top) in benches.items():
-                key, binary, why, secs = guarded(build_bench, build_slots, key, flist, top,
-                                                 build_root, args.flags, build_slots)
-                mine = [(t, s) for t, s in runs_now if bench_key(t) == key]
+        def build_job(key, flist, top):
+            try:
+                key, binary, why, secs, cpu = build_bench(key, flist, top, build_root,
+                                                          args.flags, build_slots)
+            except Exception as error:  # reported as a failed build
+                binary, why, secs, cpu = None, f"runner error: {error}", 0.0, 0.0
+            record.add("build", key, cpu, secs, "PASS" if binary else "FAIL")
+            mine = [(t, s) for t, s in runs_now if bench_key(t) == key]
+            with lock:
                 if binary is None:
                     print(f"BUILD FAIL {key:39s} {secs:7.1f}s  {why}", flush=True)
                     for test, seed in mine:
                         results[f"{test['name']}_s{seed}"] = ("FAIL", "bench did not build")
-                    continue
+                    return
                 print(f"BUILT {key:44s} {secs:7.1f}s", flush=True)
-                mine.sort(key=lambda r: -r[0].get("timeout", 0))
-                futures += [pool.submit(guarded, run_one, 1, t, s, binary, build_root)
-                            for t, s in mine]
-            for future in concurrent.futures.as_completed(futures):
-                name, status, why, secs = future.result()
-                results[name] = (status, why)
-                label = "KNOWN" if status == "FAIL" and known.get(name) else status
-                print(f"{label:5s} {name:48s} {secs:7.1f}s  {why}", flush=True)
+            for test, seed in mine:
+                scheduler.submit(expected[f"{test['name']}_s{seed}"], run_job, test, seed,
+                                 binary)
+
+        # A bench's build comes before its runs, so it starts by the length of
+        # the build and of its longest run together
+        for key, (flist, top) in benches.items():
+            longest = max(expected[f"{t['name']}_s{s}"] for t, s in runs_now
+                          if bench_key(t) == key)
+            scheduler.submit(durations.get(("build", key), BUILD_SECONDS) + longest,
+                             build_job, key, flist, top, weight=build_slots)
+        scheduler.run()
     for test, seed in runs:
         name = f"{test['name']}_s{seed}"
         if name not in results:

@@ -14,7 +14,6 @@ run   applies each row of the units listed in dv/mutants/active.txt to a copy
 """
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import random
@@ -22,7 +21,12 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import pool  # noqa: E402
+import run_tests  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -153,7 +157,9 @@ def cmd_draw(args):
     return 0
 
 
-def run_row(row, build):
+def make_copy(row, build):
+    """A copy of the repository with the row applied, or None when the row's
+    text is gone."""
     work = build / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -165,25 +171,11 @@ def run_row(row, build):
         # Edits above the line move it: take the nearest line with the same text
         places = [i + 1 for i, text in enumerate(lines) if row["old"] in text]
         if not places:
-            return row["id"], "GONE", "the old text is no longer in the file"
+            return None
         number = min(places, key=lambda place: abs(place - number))
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    env = dict(os.environ)
-    result = subprocess.run([sys.executable, "dv/scripts/run_tests.py", "-j", "1",
-                             "--build", str(work / "build"), row["test"]],
-                            cwd=work, env=env, capture_output=True, text=True)
-    text = result.stdout
-    if "pre-step exit" in text or "no simulator" in text:
-        return row["id"], "ERROR", "test could not run"
-    if "wall-clock time-out" in text:
-        return row["id"], "TIMEOUT", "wall-clock time-out, no kill"
-    compile_fail = re.search(r"exit 1", text) and "Error" in _logs(work)
-    if result.returncode != 0:
-        if compile_fail and _compile_error(work):
-            return row["id"], "NOBUILD", "mutant does not build"
-        return row["id"], "KILLED", row["test"]
-    return prove_equivalent(row, work)
+    return work
 
 
 def prove_equivalent(row, work):
@@ -202,13 +194,35 @@ def prove_equivalent(row, work):
     return row["id"], "EQUIVALENT", "proved by dv/formal/mutants"
 
 
-def _logs(work):
-    return "".join(p.read_text(errors="replace") for p in (work / "build").rglob("run.log"))
+COMPILE_ERROR = re.compile(r"(syntax error|parse error|elaboration error|undeclared)", re.I)
 
 
-def _compile_error(work):
-    text = _logs(work)
-    return bool(re.search(r"(syntax error|parse error|elaboration error|undeclared)", text, re.I))
+class Mutant:
+    """The runs of one row. The first failing run kills the mutant, and its
+    other runs are then dropped or stopped."""
+
+    def __init__(self, row, work, runs, killer, expected):
+        self.row = row
+        self.work = work
+        self.runs = runs
+        self.killer = killer
+        self.expected = expected
+        self.left = len(runs)
+        self.outcomes = []
+        self.status = None
+        self.lock = threading.Lock()
+
+
+def classify(status, why, log):
+    """NOBUILD, ERROR, TIMEOUT, KILLED or None for a run that passed."""
+    if status == "PASS":
+        return None
+    if why.startswith(("pre-step exit", "no simulator", "runner error")):
+        return "ERROR"
+    if why == "wall-clock time-out":
+        return "TIMEOUT"
+    text = log.read_text(errors="replace") if log.is_file() else ""
+    return "NOBUILD" if COMPILE_ERROR.search(text) else "KILLED"
 
 
 def cmd_run(args):
@@ -225,11 +239,103 @@ def cmd_run(args):
         return 1
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    durations = pool.read_durations(args.durations)
+    killers = {name.split(":", 1)[0]: name.split(":", 1)[1]
+               for kind, name in durations if kind == "kill"}
+    record = pool.Record(build / "durations.tsv")
+    scheduler = pool.Scheduler(pool.Slots(args.jobs))
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, status, why in pool.map(lambda r: run_row(r, build), selected):
-            results[ident] = (status, why)
-            print(f"{status:8s} {ident}  {why}", flush=True)
+    lock = threading.Lock()
+    pool.install_stop_handlers()
+
+    def decide(mutant, status, why):
+        with mutant.lock:
+            if mutant.status is not None:
+                return False
+            mutant.status = status
+        scheduler.cancel(mutant.row["id"])
+        pool.stop_group(mutant.row["id"])
+        with lock:
+            results[mutant.row["id"]] = (status, why)
+            print(f"{status:8s} {mutant.row['id']}  {why}", flush=True)
+        return True
+
+    def prove_job(mutant):
+        ident, status, why = prove_equivalent(mutant.row, mutant.work)
+        decide(mutant, status, why)
+
+    def run_job(mutant, test, seed, first):
+        if mutant.status is not None:
+            return
+        try:
+            name, status, why, secs, cpu = run_tests.run_one(
+                test, seed, mutant.work / "build", args.timeout, root=mutant.work,
+                pre_cache=args.pre_cache, group=mutant.row["id"])
+        except Exception as error:  # no kill: the run never ran
+            name, status, why, secs, cpu = (f"{test['name']}_s{seed}", "FAIL",
+                                            f"runner error: {error}", 0.0, 0.0)
+        if mutant.status is not None:
+            return
+        record.add("mutant", f"{mutant.row['id']}:{name}", cpu, secs, status)
+        if test.get("known_issue") and status == "FAIL":
+            status, why = "PASS", ""
+        outcome = classify(status, why, mutant.work / "build" / name / "run.log")
+        if outcome == "KILLED":
+            if decide(mutant, "KILLED", f"{mutant.row['test']} ({name})"):
+                record.add("kill", f"{mutant.row['id']}:{name}", cpu, secs, "KILLED")
+            return
+        if outcome == "NOBUILD":
+            decide(mutant, "NOBUILD", "mutant does not build")
+            return
+        with mutant.lock:
+            if outcome:
+                mutant.outcomes.append(outcome)
+            mutant.left -= 1
+            left = mutant.left
+        if first:
+            for other, other_seed in mutant.runs:
+                if (other, other_seed) != (test, seed):
+                    scheduler.submit(mutant.expected[f"{other['name']}_s{other_seed}"],
+                                     run_job, mutant, other, other_seed, False,
+                                     group=mutant.row["id"])
+        if left == 0:
+            if "ERROR" in mutant.outcomes:
+                decide(mutant, "ERROR", "test could not run")
+            elif "TIMEOUT" in mutant.outcomes:
+                decide(mutant, "TIMEOUT", "wall-clock time-out, no kill")
+            else:
+                scheduler.submit(1e6, prove_job, mutant)
+
+    def start_job(row):
+        work = make_copy(row, build)
+        if work is None:
+            with lock:
+                results[row["id"]] = ("GONE", "the old text is no longer in the file")
+                print(f"{'GONE':8s} {row['id']}  the old text is no longer in the file",
+                      flush=True)
+            return
+        lists = sorted(str(p) for p in (work / "dv" / "tests").glob("*.yaml"))
+        tests = run_tests.load_tests(lists, [row["test"]])
+        runs = [(t, s) for t in tests for s in t.get("seeds", [1])]
+        if not runs:
+            with lock:
+                results[row["id"]] = ("ERROR", f"no test selected by {row['test']}")
+                print(f"{'ERROR':8s} {row['id']}  no test selected by {row['test']}", flush=True)
+            return
+        mutant = Mutant(row, work, runs, killers.get(row["id"]),
+                        run_tests.expected_seconds(durations, "test", runs))
+        # The run that killed this row last time goes first, else the shortest
+        names = {f"{t['name']}_s{s}": (t, s) for t, s in runs}
+        first = names.get(mutant.killer) or min(runs, key=lambda r: mutant.expected[
+            f"{r[0]['name']}_s{r[1]}"])
+        total = sum(mutant.expected.values())
+        scheduler.submit(total, run_job, mutant, first[0], first[1], True, group=row["id"])
+
+    # Copies first, then each row's likeliest killer, longest row first
+    for row in selected:
+        scheduler.submit(2e6, start_job, row)
+    scheduler.run()
+
     waiver_file = ACTIVE.with_name("waived.txt")
     waived = {line.split()[0] for line in waiver_file.read_text().splitlines()
               if line.strip()} if waiver_file.exists() else set()
@@ -256,6 +362,11 @@ def main():
     run.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("--ids", nargs="*", default=None, help="run only these rows")
+    run.add_argument("--timeout", type=int, default=900)
+    run.add_argument("--pre-cache", default=None,
+                     help="folder where runs with the same pre-steps share their files")
+    run.add_argument("--durations", default=str(pool.DURATIONS),
+                     help="recorded run times that set the order")
     args = parser.parse_args()
     return cmd_draw(args) if args.command == "draw" else cmd_run(args)
 

@@ -6,20 +6,25 @@
 
 The simulator command comes from the environment (SIM, SIM_FLAGS, SIM_TOP_OPT,
 SIM_SEED_OPT, SIM_RANDINIT), which the Makefile exports from the tool include.
+Runs start longest first, by the processor seconds that dv/scripts/durations.tsv
+records for them.
 """
 
 import argparse
-import concurrent.futures
 import os
 import shlex
-import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 import yaml
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import pool  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
+DEFAULT_SECONDS = 30.0
 
 
 def load_tests(lists, selection):
@@ -35,53 +40,80 @@ def load_tests(lists, selection):
     return tests
 
 
-def expand(text, build):
-    return text.replace("{build}", str(build)).replace("{root}", str(ROOT))
+def expander(root):
+    def expand(text, build):
+        return str(text).replace("{build}", str(build)).replace("{root}", str(root))
+    return expand
 
 
-def run_one(test, seed, build_root, sim_timeout):
+def sim_command(test, seed, build, root):
+    sim = shlex.split(os.environ.get("SIM", ""))
+    if not sim:
+        return None
+    expand = expander(root)
+    cmd = list(sim)
+    cmd += shlex.split(os.environ.get("SIM_FLAGS", ""))
+    cmd += ["-F", str(Path(root) / test["filelist"])]
+    cmd += [os.environ.get("SIM_TOP_OPT", "--top"), test["top"]]
+    cmd += [os.environ.get("SIM_SEED_OPT", "--seed"), str(seed)]
+    if test.get("randinit"):
+        opt = os.environ.get("SIM_RANDINIT", "").replace("{seed}", str(seed))
+        cmd += shlex.split(opt) + [test["randinit"]]
+    cmd += [expand(p, build) for p in test.get("plusargs", [])]
+    cmd += [f"+seed={seed}"]
+    return cmd
+
+
+def run_one(test, seed, build_root, sim_timeout, root=ROOT, pre_cache=None, group=None):
+    """One seed of one entry. Returns (name, status, why, seconds, processor
+    seconds)."""
     name = f"{test['name']}_s{seed}"
-    build = build_root / name
+    build = Path(build_root) / name
     build.mkdir(parents=True, exist_ok=True)
     log = build / "run.log"
     start = time.time()
+    cpu = 0.0
+
+    def result(status, why):
+        return name, status, why, time.time() - start, cpu
+
     with log.open("w") as out:
-        for step in test.get("pre", []):
-            cmd = expand(step, build)
-            out.write(f"$ {cmd}\n")
-            out.flush()
-            result = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out,
-                                    stderr=subprocess.STDOUT)
-            if result.returncode != 0:
-                return name, "FAIL", f"pre-step exit {result.returncode}", time.time() - start
-        sim = shlex.split(os.environ.get("SIM", ""))
-        if not sim:
-            return name, "FAIL", "no simulator command in SIM", 0.0
-        cmd = list(sim)
-        cmd += shlex.split(os.environ.get("SIM_FLAGS", ""))
-        cmd += ["-F", str(ROOT / test["filelist"])]
-        cmd += [os.environ.get("SIM_TOP_OPT", "--top"), test["top"]]
-        cmd += [os.environ.get("SIM_SEED_OPT", "--seed"), str(seed)]
-        if test.get("randinit"):
-            opt = os.environ.get("SIM_RANDINIT", "").replace("{seed}", str(seed))
-            cmd += shlex.split(opt) + [test["randinit"]]
-        cmd += [expand(p, build) for p in test.get("plusargs", [])]
-        cmd += [f"+seed={seed}"]
+        code, cpu = pool.run_pre(test.get("pre", []), build, root, out, pre_cache,
+                                 expander(root))
+        if code:
+            return result("FAIL", f"pre-step exit {code}")
+        cmd = sim_command(test, seed, build, root)
+        if cmd is None:
+            return result("FAIL", "no simulator command in SIM")
         out.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
         out.flush()
-        try:
-            result = subprocess.run(cmd, cwd=build, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=test.get("timeout", sim_timeout))
-        except subprocess.TimeoutExpired:
-            return name, "FAIL", "wall-clock time-out", time.time() - start
+        code, used, expired = pool.run_timed(cmd, build, out, group=group,
+                                             timeout=test.get("timeout", sim_timeout))
+        cpu += used
+    if expired:
+        return result("FAIL", "wall-clock time-out")
     text = log.read_text(errors="replace")
-    if result.returncode != 0:
-        return name, "FAIL", f"exit {result.returncode}", time.time() - start
+    if code != 0:
+        return result("FAIL", f"exit {code}")
     if "TEST PASSED" not in text:
-        return name, "FAIL", "no TEST PASSED line", time.time() - start
+        return result("FAIL", "no TEST PASSED line")
     if "TEST FAILED" in text:
-        return name, "FAIL", "TEST FAILED line", time.time() - start
-    return name, "PASS", "", time.time() - start
+        return result("FAIL", "TEST FAILED line")
+    return result("PASS", "")
+
+
+def expected_seconds(durations, kind, runs):
+    """Recorded processor seconds of each run; a run without a record takes
+    the mean of its bench, or a fixed guess."""
+    per_bench = {}
+    for test, seed in runs:
+        value = durations.get((kind, f"{test['name']}_s{seed}"))
+        if value is not None:
+            per_bench.setdefault(test["top"], []).append(value)
+    guess = {k: sum(v) / len(v) for k, v in per_bench.items()}
+    return {f"{t['name']}_s{s}": durations.get((kind, f"{t['name']}_s{s}"),
+                                               guess.get(t["top"], DEFAULT_SECONDS))
+            for t, s in runs}
 
 
 def main():
@@ -91,6 +123,10 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--pre-cache", default=None,
+                        help="folder where runs with the same pre-steps share their files")
+    parser.add_argument("--durations", default=str(pool.DURATIONS),
+                        help="recorded run times that set the order")
     args = parser.parse_args()
 
     lists = args.lists or sorted(str(p) for p in (ROOT / "dv" / "tests").glob("*.yaml"))
@@ -100,26 +136,39 @@ def main():
         return 1
     runs = [(t, s) for t in tests for s in t.get("seeds", [1])]
     build_root = Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
     known = {f"{t['name']}_s{s}": t.get("known_issue") for t, s in runs}
+    expected = expected_seconds(pool.read_durations(args.durations), "test", runs)
+    record = pool.Record(build_root / "durations.tsv")
+    pool.install_stop_handlers()
 
-    passed = failed = expected = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, s, build_root, args.timeout) for t, s in runs]
-        for future in concurrent.futures.as_completed(futures):
-            name, status, why, secs = future.result()
+    counts = {"passed": 0, "failed": 0, "expected": 0}
+    lock = threading.Lock()
+
+    def job(test, seed):
+        try:
+            name, status, why, secs, cpu = run_one(test, seed, build_root, args.timeout,
+                                                   pre_cache=args.pre_cache)
+        except Exception as error:  # a run that cannot start fails
+            name, status, why, secs, cpu = (f"{test['name']}_s{seed}", "FAIL",
+                                            f"runner error: {error}", 0.0, 0.0)
+        record.add("test", name, cpu, secs, status)
+        with lock:
             if status == "FAIL" and known.get(name):
-                expected += 1
+                counts["expected"] += 1
                 print(f"KNOWN {name:48s} {secs:7.1f}s  {why} ({known[name]})", flush=True)
-                continue
-            if status == "PASS":
-                passed += 1
-            else:
-                failed += 1
+                return
+            counts["passed" if status == "PASS" else "failed"] += 1
             print(f"{status:5s} {name:48s} {secs:7.1f}s  {why}", flush=True)
-    if expected:
-        print(f"{expected} known issues failed as listed")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+
+    scheduler = pool.Scheduler(pool.Slots(args.jobs))
+    for test, seed in runs:
+        scheduler.submit(expected[f"{test['name']}_s{seed}"], job, test, seed)
+    scheduler.run()
+    if counts["expected"]:
+        print(f"{counts['expected']} known issues failed as listed")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
 
 
 if __name__ == "__main__":
