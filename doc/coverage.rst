@@ -42,11 +42,20 @@ draws that of the named module only.
 2 Running
 =========
 
-``make coverage`` builds the benches one at a time, starts each bench's
-runs as soon as it is built, merges the data and writes
-build/coverage/report.txt. ``make coverage-report`` judges the data of
-the last run again, for example after an exclusion changes. The settings
-are given in the following table.
+``make coverage`` builds the benches side by side, each build taking two
+job slots, and starts a bench's runs as soon as it is built. Builds and
+runs start longest first, by the processor times recorded in
+dv/scripts/durations.tsv. The data are then merged and the report is
+written to build/coverage/report.txt. ``make coverage-report`` judges the
+data of the last run again, for example after an exclusion changes.
+
+Runs with the same pre-steps on the same sources, such as the seeds of
+one entry, run the pre-steps once and take copies of their files from
+build/pre-steps. The coverage and test runs use the same folder. Under
+``make ci`` the job slots come from make's jobserver and are shared with
+the other CI steps.
+
+The settings are given in the following table.
 
 =============  ================================================================
 Variable       Meaning
