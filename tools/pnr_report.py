@@ -77,8 +77,8 @@ def drc_breakdown(report, def_file):
     """Router violations by rule and layer, by place and, at a pin edge, by
     macro, pin group and what the wire touches."""
     text = report.read_text()
-    markers = re.findall(r"violation type: (.*?)\n\s*srcs: (.*?)\n\s*bbox = \(([-\d.]+), ([-\d.]+)\) - "
-                         r"\(([-\d.]+), ([-\d.]+)\) on Layer (\S+)", text)
+    markers = re.findall(r"violation type: (.*?)\n\s*srcs: (.*?)\n\s*bbox = \(\s*([-\d.]+),\s*([-\d.]+)\s*\) - "
+                         r"\(\s*([-\d.]+),\s*([-\d.]+)\s*\) on Layer (\S+)", text)
     if len(markers) != drc_markers(report):
         raise ValueError(f"{report}: {drc_markers(report)} violations, {len(markers)} parsed")
     macros, net_pins = def_macros_and_nets(def_file)
