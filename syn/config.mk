@@ -42,6 +42,8 @@ DIE_mub_cir   = 0 0 180.703 180.703
 CORE_mub_cir  = 2.052 2.160 178.686 178.470
 DIE_mub_acq   = 0 0 224.099 224.099
 CORE_mub_acq  = 2.052 2.160 222.048 221.940
+DIE_mub_rake  = 0 0 233.342 233.342
+CORE_mub_rake = 2.052 2.160 231.336 231.120
 
 ifneq ($(DIE_$(DESIGN_NAME)),)
 export DIE_AREA            = $(DIE_$(DESIGN_NAME))
@@ -52,9 +54,6 @@ export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)$(DESIGN_NAME)_macros.tcl)
 # so the ports go to the top and bottom edges.
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
 else
-ifeq ($(DESIGN_NAME),mub_rake)
-export CORE_UTILIZATION    = 30
-endif
 export CORE_UTILIZATION   ?= 40
 export CORE_ASPECT_RATIO  ?= 1
 export CORE_MARGIN        ?= 2
