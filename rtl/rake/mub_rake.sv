@@ -60,10 +60,11 @@ module mub_rake
   logic         [         5:0] next_frac_sfd_r;
   logic signed  [ MOVED_W-1:0] next_moved_r;
   logic         [  SIDX_W-1:0] next_base_r;
-  logic signed  [         5:0] next_phase_r;
+  logic signed  [   ACC_W-1:0] next_phase_r;
+  logic signed  [   ACC_W-1:0] next_fine_r;
   logic         [         2:0] next_settle_r;
-  logic signed  [         5:0] next_lead_r;
-  logic signed  [  RATE_W+1:0] next_rate3_r;
+  logic signed  [         6:0] next_lead_r;
+  logic signed  [ RATE_W+11:0] next_motion_r;
   logic                        next_change;
   logic                        center_busy;
   logic signed  [CENTER_W-1:0] center;
@@ -127,13 +128,14 @@ module mub_rake
   // The taps belong to the path's mean position over the estimate, its
   // centre, given against the tracked position at the estimate's first
   // pair. tl.sfd_idx is the floor of the tracked position at the SFD. The
-  // motion from the centre to the SFD, and on to 768 samples into the
-  // header (the accumulator's lead, 3 rate / 2^16 in 1/64 sample), is
+  // motion from the centre to the SFD pair, and on over the 1,026 samples
+  // to the header and 768 into it (1,794 rate / 2^24 in 1/64 sample), is
   // rounded to whole samples, which move the reference, and the remainder
   // in 1/64 sample starts the drift accumulator. A path that is already
   // more than half a sample off then needs no slip in the first blocks.
   // next_moved_r holds that motion plus half a sample, so its upper bits
   // are the rounded shift and its low six bits, less 32, the remainder.
+  // The lead's own rounding to 1/64 sample is added back to the remainder.
   mub_rake_center u_center (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -152,11 +154,14 @@ module mub_rake
   );
 
   always_ff @(posedge i_clk) begin
-    next_rate3_r <= (RATE_W + 2)'(next_rate_r) + ((RATE_W + 2)'(next_rate_r) <<< 1);
-    next_lead_r <= 6'((next_rate3_r + (RATE_W + 2)'(2 ** 15)) >>> 16);
+    next_motion_r <= ((RATE_W + 12)'(next_rate_r) <<< 11) - ((RATE_W + 12)'(next_rate_r) <<< 8) +
+                     ((RATE_W + 12)'(next_rate_r) <<< 1);
+    next_lead_r <= 7'((next_motion_r + (RATE_W + 12)'(2 ** 23)) >>> 24);
     next_moved_r <= MOVED_W'(next_frac_sfd_r) - MOVED_W'(next_frac0_r) - MOVED_W'(center) +
                     MOVED_W'(next_lead_r) + MOVED_W'(32);
-    next_phase_r <= {!next_moved_r[5], next_moved_r[4:0]};
+    next_fine_r <= ACC_W'(next_motion_r - ((RATE_W + 12)'(next_lead_r) <<< 24));
+    next_phase_r <= ACC_W'(signed'({!next_moved_r[5], next_moved_r[4:0], {(DACC_W - 6) {1'b0}}})) +
+                    next_fine_r;
     next_base_r <= SFD_TO_BASE - SIDX_W'(signed'(next_moved_r[MOVED_W-1:6]));
   end
 
@@ -166,7 +171,7 @@ module mub_rake
   logic         [ RECIP_W-1:0] run_recip_r;
   logic         [  SIDX_W-1:0] run_sfd_end_r;
   logic         [  SIDX_W-1:0] run_sfd_base_r;
-  logic signed  [         5:0] run_phase_r;
+  logic signed  [   ACC_W-1:0] run_phase_r;
   logic signed  [  RATE_W-1:0] run_rate_r;
   mub_fingers_s                run_fingers_r;
   logic         [  SIDX_W-1:0] lead_r;
@@ -277,6 +282,10 @@ module mub_rake
   // ---------------------------------------------------------------------------
   logic signed [          1:0]      slip;
   logic        [SLIP_ID_W-1:0]      slip_block;
+  delta_t      [SLIP_BLOCKS-1:0]    block_delta;
+  delta_t      [  FINGERS-1:0]      hold_delta;
+  tap_diff_t   [  FINGERS-1:0]      early_step_r;
+  tap_diff_t   [  FINGERS-1:0]      late_step_r;
   logic        [  FINGERS-1:0]      req;
   logic        [  FINGERS-1:0][1:0] slot;
   desp_block_t [  FINGERS-1:0]      hold;
@@ -308,12 +317,64 @@ module mub_rake
         .i_offset    (offset[f]),
         .i_slip      (slip),
         .i_slip_block(slip_block),
+        .i_delta     (block_delta),
         .i_samples   (store_samples),
         .i_ack       (ack[f]),
         .o_req       (req[f]),
         .o_slot      (slot[f]),
-        .o_hold      (hold[f])
+        .o_hold      (hold[f]),
+        .o_delta     (hold_delta[f])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Neighbouring taps
+  // ---------------------------------------------------------------------------
+  // Each finger's weight moves toward the tap of the bin one sample earlier
+  // or later as the path moves. These are kept as differences from the
+  // finger's own tap. Where that bin holds no finger but the other side's
+  // does, the weight falls to zero at half a sample, so that the edge of a
+  // group of fingers gives no weight to the sample point that a slip moves
+  // out of the group or into it. A finger with no neighbour keeps its tap.
+  function automatic tap_diff_t tap_step(input cplx16_t from, input cplx16_t to);
+    tap_diff_t step;
+    step.re = DIFF_W'(to.re) - DIFF_W'(from.re);
+    step.im = DIFF_W'(to.im) - DIFF_W'(from.im);
+    return step;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (run_state_r == RUN_ARM) begin
+      for (int f = 0; f < FINGERS; f++) begin
+        cplx16_t early;
+        cplx16_t late;
+        logic    has_early;
+        logic    has_late;
+        early.re  = -run_fingers_r.f[f].tap.re;
+        early.im  = -run_fingers_r.f[f].tap.im;
+        late      = early;
+        has_early = 1'b0;
+        has_late  = 1'b0;
+        for (int g = 0; g < FINGERS; g++) begin
+          if (run_fingers_r.used[g] &&
+              {1'b0, run_fingers_r.f[g].bin} + 11'd1 == {1'b0, run_fingers_r.f[f].bin}) begin
+            early     = run_fingers_r.f[g].tap;
+            has_early = 1'b1;
+          end
+          if (run_fingers_r.used[g] &&
+              {1'b0, run_fingers_r.f[g].bin} == {1'b0, run_fingers_r.f[f].bin} + 11'd1) begin
+            late     = run_fingers_r.f[g].tap;
+            has_late = 1'b1;
+          end
+        end
+        if (!has_early && !has_late) begin
+          early = run_fingers_r.f[f].tap;
+          late  = run_fingers_r.f[f].tap;
+        end
+        early_step_r[f] <= tap_step(run_fingers_r.f[f].tap, early);
+        late_step_r[f]  <= tap_step(run_fingers_r.f[f].tap, late);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -321,6 +382,7 @@ module mub_rake
   // ---------------------------------------------------------------------------
   logic        head_ready;
   comb_block_t head_block;
+  logic [ENERGY_W-1:0] head_energy;
   logic        take;
 
   mub_rake_mrc u_mrc (
@@ -331,11 +393,15 @@ module mub_rake
       .i_slot (slot),
       .i_hold (hold),
       .i_tap  (tap),
+      .i_early(early_step_r),
+      .i_late (late_step_r),
+      .i_delta(hold_delta),
       .i_used (used_r),
       .i_take (take),
       .o_ack  (ack),
       .o_ready(head_ready),
-      .o_block(head_block)
+      .o_block(head_block),
+      .o_energy(head_energy)
   );
 
   // ---------------------------------------------------------------------------
@@ -347,6 +413,7 @@ module mub_rake
       .i_run       (run_active),
       .i_ready     (head_ready),
       .i_block     (head_block),
+      .i_energy    (head_energy),
       .i_recip     (run_recip_r),
       .i_base_rate (run_rate_r),
       .i_ref_load  (finger_load),
@@ -355,6 +422,7 @@ module mub_rake
       .o_take      (take),
       .o_slip      (slip),
       .o_slip_block(slip_block),
+      .o_delta     (block_delta),
       .o_sym       (track_sym),
       .o_block_done(block_done)
   );

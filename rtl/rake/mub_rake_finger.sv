@@ -14,11 +14,13 @@ module mub_rake_finger
     input  logic signed [ OFFSET_W-1:0] i_offset,
     input  logic signed [          1:0] i_slip,
     input  logic        [SLIP_ID_W-1:0] i_slip_block,
+    input  delta_t      [SLIP_BLOCKS-1:0] i_delta,
     input  cplx8_t      [    LANES-1:0] i_samples,
     input  logic                        i_ack,
     output logic                        o_req,
     output logic        [          1:0] o_slot,
-    output desp_block_t                 o_hold
+    output desp_block_t                 o_hold,
+    output delta_t                      o_delta
 );
 
   // ---------------------------------------------------------------------------
@@ -196,16 +198,20 @@ module mub_rake_finger
   // ---------------------------------------------------------------------------
   // Combining request
   // ---------------------------------------------------------------------------
+  // The block counter has already moved on to the next block when the last
+  // chip of a block is added, so the finished block's offset is one back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      o_req  <= 1'b0;
-      o_slot <= '0;
-      slot_r <= '0;
+      o_req   <= 1'b0;
+      o_slot  <= '0;
+      o_delta <= '0;
+      slot_r  <= '0;
     end else begin
       if (block_done) begin
-        o_req  <= 1'b1;
-        o_slot <= slot_r;
-        slot_r <= (slot_r == 2'd2) ? 2'd0 : slot_r + 1'b1;
+        o_req   <= 1'b1;
+        o_slot  <= slot_r;
+        o_delta <= i_delta[block_r-1'b1];
+        slot_r  <= (slot_r == 2'd2) ? 2'd0 : slot_r + 1'b1;
       end else if (i_ack) begin
         o_req <= 1'b0;
       end

@@ -13,11 +13,15 @@ module mub_rake_mrc
     input  logic        [FINGERS-1:0][1:0] i_slot,
     input  desp_block_t [FINGERS-1:0]      i_hold,
     input  cplx16_t     [FINGERS-1:0]      i_tap,
+    input  tap_diff_t   [FINGERS-1:0]      i_early,
+    input  tap_diff_t   [FINGERS-1:0]      i_late,
+    input  delta_t      [FINGERS-1:0]      i_delta,
     input  logic        [FINGER_IW:0]      i_used,
     input  logic                           i_take,
     output logic        [FINGERS-1:0]      o_ack,
     output logic                           o_ready,
-    output comb_block_t                    o_block
+    output comb_block_t                    o_block,
+    output logic        [ENERGY_W-1:0]     o_energy
 );
 
   localparam int PAIRS = MCIDS_SYMBOLS / 2;
@@ -79,9 +83,14 @@ module mub_rake_mrc
     logic [PAIR_IW-1:0] pair;
   } op_t;
 
-  op_t           fetch_r;
-  desp_t   [1:0] y_r;
-  cplx16_t       w_r;
+  op_t                          fetch_r;
+  desp_t     [1:0]              y_r;
+  cplx16_t                      tap_r;
+  tap_diff_t                    diff_r;
+  logic      [DELTA_ABS_W-1:0]  delta_abs_r;
+  delta_t                       delta;
+
+  assign delta = i_delta[finger_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -95,9 +104,57 @@ module mub_rake_mrc
   end
 
   always_ff @(posedge i_clk) begin
-    y_r[0] <= i_hold[finger_r][{pair_r, 1'b0}];
-    y_r[1] <= i_hold[finger_r][{pair_r, 1'b1}];
-    w_r    <= i_tap[finger_r];
+    y_r[0]      <= i_hold[finger_r][{pair_r, 1'b0}];
+    y_r[1]      <= i_hold[finger_r][{pair_r, 1'b1}];
+    tap_r       <= i_tap[finger_r];
+    diff_r      <= delta[DELTA_W-1] ? i_late[finger_r] : i_early[finger_r];
+    delta_abs_r <= DELTA_ABS_W'(delta[DELTA_W-1] ? -delta : delta);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weight for the block's offset
+  // ---------------------------------------------------------------------------
+  // The tap is moved toward the neighbouring bin's tap on the side the path
+  // has moved to, in proportion to the offset in samples, by the step that
+  // mub_rake gives for that side.
+  localparam logic signed [PART_W-1:0] PART_HALF = PART_W'(2 ** (DELTA_FRAC - 1));
+
+  op_t                            interp_r;
+  desp_t       [1:0]              y_i_r;
+  cplx16_t                        tap_i_r;
+  logic signed [PART_W-1:0]       part_re_r;
+  logic signed [PART_W-1:0]       part_im_r;
+  op_t                            weight_r;
+  desp_t       [1:0]              y_w_r;
+  cplx16_t                        w_r;
+
+  function automatic logic signed [TAP_W-1:0] moved(input logic signed [TAP_W-1:0] tap,
+                                                    input logic signed [PART_W-1:0] part);
+    logic signed [PART_W-1:0] sum;
+    sum = PART_W'(tap) + ((part + PART_HALF) >>> DELTA_FRAC);
+    if (sum > PART_W'(2 ** (TAP_W - 1) - 1)) return {1'b0, {(TAP_W - 1) {1'b1}}};
+    if (sum < -PART_W'(2 ** (TAP_W - 1))) return {1'b1, {(TAP_W - 1) {1'b0}}};
+    return TAP_W'(sum);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      interp_r <= '0;
+      weight_r <= '0;
+    end else begin
+      interp_r <= fetch_r;
+      weight_r <= interp_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    y_i_r     <= y_r;
+    tap_i_r   <= tap_r;
+    part_re_r <= diff_r.re * signed'({1'b0, delta_abs_r});
+    part_im_r <= diff_r.im * signed'({1'b0, delta_abs_r});
+    y_w_r     <= y_i_r;
+    w_r.re    <= moved(tap_i_r.re, part_re_r);
+    w_r.im    <= moved(tap_i_r.im, part_im_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -111,15 +168,15 @@ module mub_rake_mrc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) mult_r <= '0;
-    else mult_r <= fetch_r;
+    else mult_r <= weight_r;
   end
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < 2; n++) begin
-      p_rr_r[n] <= w_r.re * y_r[n].re;
-      p_ii_r[n] <= w_r.im * y_r[n].im;
-      p_ri_r[n] <= w_r.re * y_r[n].im;
-      p_ir_r[n] <= w_r.im * y_r[n].re;
+      p_rr_r[n] <= w_r.re * y_w_r[n].re;
+      p_ii_r[n] <= w_r.im * y_w_r[n].im;
+      p_ri_r[n] <= w_r.re * y_w_r[n].im;
+      p_ir_r[n] <= w_r.im * y_w_r[n].re;
     end
   end
 
@@ -146,6 +203,19 @@ module mub_rake_mrc
     else sum_r <= mult_r;
   end
 
+  // Weight energy of the block, once per finger
+  localparam int SQUARE_W = 2 * TAP_W;
+
+  logic [SQUARE_W-1:0] square_re_r;
+  logic [SQUARE_W-1:0] square_im_r;
+  logic [  SQUARE_W:0] square_r;
+
+  always_ff @(posedge i_clk) begin
+    square_re_r <= SQUARE_W'(w_r.re * w_r.re);
+    square_im_r <= SQUARE_W'(w_r.im * w_r.im);
+    square_r    <= (SQUARE_W + 1)'(square_re_r) + (SQUARE_W + 1)'(square_im_r);
+  end
+
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < 2; n++) begin
       v_re_r[n] <= WPROD_W'(full_re[n] >>> PROD_SHIFT);
@@ -158,15 +228,17 @@ module mub_rake_mrc
   // ---------------------------------------------------------------------------
   // Three block slots. A slot is released once every used finger has added
   // its block, and it is cleared when the tracking stage takes it.
-  comb_block_t               buf_r  [SLOTS];
-  logic        [FINGER_IW:0] count_r[SLOTS];
+  comb_block_t               buf_r   [SLOTS];
+  logic        [ENERGY_W-1:0] energy_r[SLOTS];
+  logic        [FINGER_IW:0] count_r [SLOTS];
   logic        [        1:0] head_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       for (int s = 0; s < SLOTS; s++) begin
-        buf_r[s]   <= '0;
-        count_r[s] <= '0;
+        buf_r[s]    <= '0;
+        energy_r[s] <= '0;
+        count_r[s]  <= '0;
       end
       head_r <= '0;
     end else begin
@@ -176,11 +248,15 @@ module mub_rake_mrc
             buf_r[s][{sum_r.pair, n[0]}].re <= buf_r[s][{sum_r.pair, n[0]}].re + COMB_W'(v_re_r[n]);
             buf_r[s][{sum_r.pair, n[0]}].im <= buf_r[s][{sum_r.pair, n[0]}].im + COMB_W'(v_im_r[n]);
           end
-          if (sum_r.last) count_r[s] <= count_r[s] + 1'b1;
+          if (sum_r.last) begin
+            count_r[s]  <= count_r[s] + 1'b1;
+            energy_r[s] <= energy_r[s] + ENERGY_W'(square_r);
+          end
         end
         if (i_take && head_r == 2'(s)) begin
-          buf_r[s]   <= '0;
-          count_r[s] <= '0;
+          buf_r[s]    <= '0;
+          energy_r[s] <= '0;
+          count_r[s]  <= '0;
         end
       end
       if (i_take) head_r <= (head_r == 2'd2) ? 2'd0 : head_r + 1'b1;
@@ -194,14 +270,17 @@ module mub_rake_mrc
       2'd1: begin
         head_count = count_r[1];
         o_block    = buf_r[1];
+        o_energy   = energy_r[1];
       end
       2'd2: begin
         head_count = count_r[2];
         o_block    = buf_r[2];
+        o_energy   = energy_r[2];
       end
       default: begin
         head_count = count_r[0];
         o_block    = buf_r[0];
+        o_energy   = energy_r[0];
       end
     endcase
   end

@@ -27,6 +27,7 @@ package mub_rake_pkg;
   localparam int PROD_SHIFT = 8;
   localparam int WPROD_W = PROD_W + 1 - PROD_SHIFT;
   localparam int COMB_W = WPROD_W + FINGER_IW;
+  localparam int ENERGY_W = 2 * TAP_W + FINGER_IW;
   localparam int SLOTS = 3;
 
   // Path placed at the SFD reference
@@ -108,10 +109,19 @@ package mub_rake_pkg;
   localparam int BLOCK_SAMPLES = 512;
   localparam int BLOCK_LEFT_W = 11;
   localparam int SLIP_ID_W = 2;
+  localparam int SLIP_BLOCKS = 2 ** SLIP_ID_W;
+
+  // Path offset per block for the weights, 2^-8 sample, held within one
+  // sample either way
+  localparam int DELTA_W = 10;
+  localparam int DELTA_FRAC = 8;
+  localparam int DELTA_ABS_W = DELTA_FRAC + 1;
+  localparam int DIFF_W = TAP_W + 2;
+  localparam int PART_W = DIFF_W + DELTA_ABS_W;
 
   // Mean position of the path over the estimate, 1/64 sample
   localparam int CENTER_W = 8;
-  localparam int MOVED_W = CENTER_W + 1;
+  localparam int MOVED_W = CENTER_W + 2;
   localparam int RECIP_W = 15;
   localparam int RECIP_SHIFT = 18;
 
@@ -127,6 +137,13 @@ package mub_rake_pkg;
     logic signed [COMB_W-1:0] re;
     logic signed [COMB_W-1:0] im;
   } comb_t;
+
+  typedef struct packed {
+    logic signed [DIFF_W-1:0] re;
+    logic signed [DIFF_W-1:0] im;
+  } tap_diff_t;
+
+  typedef logic signed [DELTA_W-1:0] delta_t;
 
   typedef desp_t [MCIDS_SYMBOLS-1:0] desp_block_t;
   typedef comb_t [MCIDS_SYMBOLS-1:0] comb_block_t;

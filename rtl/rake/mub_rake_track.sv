@@ -11,14 +11,16 @@ module mub_rake_track
     input  logic                        i_run,
     input  logic                        i_ready,
     input  comb_block_t                 i_block,
+    input  logic        [ ENERGY_W-1:0] i_energy,
     input  logic        [  RECIP_W-1:0] i_recip,
     input  logic signed [   RATE_W-1:0] i_base_rate,
     input  logic                        i_ref_load,
     input  logic signed [ OFFSET_W-1:0] i_ref_offset,
-    input  logic signed [          5:0] i_ref_phase,
+    input  logic signed [    ACC_W-1:0] i_ref_phase,
     output logic                        o_take,
     output logic signed [          1:0] o_slip,
     output logic        [SLIP_ID_W-1:0] o_slip_block,
+    output delta_t      [SLIP_BLOCKS-1:0] o_delta,
     output mub_sym_s                    o_sym,
     output logic                        o_block_done
 );
@@ -43,6 +45,8 @@ module mub_rake_track
   state_e                     state_r;
   logic                       vector_wait_r;
   logic                       rotate_wait_r;
+  logic                       rotate_done_r;
+  logic                       amp_done;
   logic        [ EMIT_IW-1:0] emit_r;
   logic                       cordic_start;
   logic                       cordic_rotate;
@@ -63,6 +67,7 @@ module mub_rake_track
       state_r       <= ST_IDLE;
       vector_wait_r <= 1'b0;
       rotate_wait_r <= 1'b0;
+      rotate_done_r <= 1'b0;
       emit_r        <= '0;
     end else begin
       unique case (state_r)
@@ -79,10 +84,13 @@ module mub_rake_track
         ST_ERROR:  state_r <= ST_LOOP;
         ST_LOOP:   state_r <= ST_UPDATE;
         ST_UPDATE: state_r <= ST_ROTATE;
+        // The first block of a frame may still be solving its amplitude
         ST_ROTATE: begin
           rotate_wait_r <= 1'b1;
-          if (rotate_wait_r && cordic_done) begin
+          if (cordic_done) rotate_done_r <= 1'b1;
+          if ((rotate_done_r || (rotate_wait_r && cordic_done)) && amp_done) begin
             rotate_wait_r <= 1'b0;
+            rotate_done_r <= 1'b0;
             emit_r        <= '0;
             state_r       <= ST_EMIT;
           end
@@ -163,7 +171,6 @@ module mub_rake_track
   logic        [MAG_IN_W+RECIP_W-1:0] amp_prod_r;
   logic        [           AMP_W-1:0] amp_inst;
   logic        [           AMP_W-1:0] amp_inst_r;
-  logic signed [             AMP_W:0] amp_diff_r;
   logic        [           AMP_W-1:0] amp_r;
   logic signed [     FRQ_W+RECIP_W:0] corr_prod_r;
 
@@ -182,8 +189,6 @@ module mub_rake_track
       error_r      <= '0;
       amp_prod_r   <= '0;
       amp_inst_r   <= '0;
-      amp_diff_r   <= '0;
-      amp_r        <= '0;
       corr_prod_r  <= '0;
     end else begin
       unique case (state_r)
@@ -201,17 +206,193 @@ module mub_rake_track
             freq_r      <= freq_r + (FRQ_W'(error_r) <<< KI_LSHIFT);
           end
           amp_inst_r <= amp_inst;
-          amp_diff_r <= signed'((AMP_W + 1)'(amp_inst)) - signed'((AMP_W + 1)'(amp_r));
         end
         ST_UPDATE: begin
           have_phase_r <= 1'b1;
           if (acquiring) acq_count_r <= acq_count_r + 1'b1;
           theta_r <= theta_hat_r + ANGLE_W'(freq_r >>> FRQ_FRAC);
-          amp_r       <= have_phase_r ? AMP_W'(signed'((AMP_W + 1)'(amp_r)) +
-                                               (amp_diff_r >>> AMP_SHIFT)) : amp_inst_r;
           corr_prod_r <= freq_r * signed'({1'b0, i_recip});
         end
         default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Amplitude
+  // ---------------------------------------------------------------------------
+  // The combined gain moves with the weights as the path moves between
+  // slips, in proportion to the square root of the weights' energy E for a
+  // band-limited pulse. The amplitude is therefore a ratio, smoothed over
+  // blocks, times that root relative to the frame's first block, so the
+  // part of the gain change that the weights make is followed with no
+  // smoothing lag. The first block's
+  // ratio is solved by twelve halving steps instead of a divide, and its
+  // amplitude is the pilot magnitude itself.
+  localparam int ROOT_W = ENERGY_W / 2;
+  localparam int ROOT_IW = $clog2(ROOT_W);
+  localparam int REM_W = ROOT_W + 3;
+  localparam int SCALE_FRAC = 14;
+  localparam int SCALE_W = SCALE_FRAC + 3;
+  localparam int RATIO_FRAC = 4;
+  localparam int RATIO_W = AMP_W + RATIO_FRAC + 2;
+  localparam int PRED_W = RATIO_W + SCALE_W + 1;
+  localparam int MISS_W = PRED_W - SCALE_FRAC;
+  localparam int SOLVE_STEPS = 12;
+  localparam logic signed [MISS_W-1:0] RATIO_MAX = MISS_W'(2 ** (RATIO_W - 1) - 1);
+
+  typedef enum logic [2:0] {
+    AMP_IDLE,
+    AMP_ROOT,
+    AMP_GAIN,
+    AMP_WAIT,
+    AMP_PREDICT,
+    AMP_STEP,
+    AMP_FINAL,
+    AMP_OUT
+  } amp_e;
+
+  amp_e                               amp_state_r;
+  logic                               amp_first_r;
+  logic                               amp_slow_r;
+  logic                               amp_unit_r;
+  logic                               pilot_ready_r;
+  logic        [                 3:0] solve_left_r;
+  logic        [        ENERGY_W-1:0] root_in_r;
+  logic        [           REM_W-3:0] root_rem_r;
+  logic        [          ROOT_W-1:0] root_r;
+  logic        [         ROOT_IW-1:0] root_step_r;
+  logic        [         ROOT_IW-1:0] root_lead_r;
+  logic        [         SCALE_W-1:0] gain_r;
+  logic signed [         RATIO_W-1:0] ratio_r;
+  logic signed [          PRED_W-1:0] pred_r;
+  logic        [           REM_W-1:0] root_shifted;
+  logic        [           REM_W-1:0] root_trial;
+  logic        [         ROOT_IW-1:0] lead;
+  logic        [ ROOT_W+SCALE_FRAC:0] scaled;
+  logic signed [          MISS_W-1:0] miss;
+  logic signed [          MISS_W-1:0] ratio_step;
+  logic signed [          MISS_W-1:0] ratio_next;
+  logic signed [          MISS_W-1:0] amp_next;
+
+  assign amp_done     = (amp_state_r == AMP_IDLE);
+  assign root_shifted = {root_rem_r, root_in_r[ENERGY_W-1-:2]};
+  assign root_trial   = REM_W'({root_r, 2'b01});
+
+  always_comb begin
+    lead = '0;
+    for (int b = 0; b < ROOT_W; b++) if (root_r[b]) lead = ROOT_IW'(b);
+  end
+
+  assign scaled = (ROOT_W + SCALE_FRAC + 1)'({root_r, {SCALE_FRAC{1'b0}}} >>
+                                            (amp_first_r ? lead : root_lead_r));
+
+  // Ratio update: halving steps on the first block, then about a quarter of
+  // the miss, scaled by the first block's gain
+  assign miss       = MISS_W'({amp_inst_r, {RATIO_FRAC{1'b0}}}) - MISS_W'(pred_r >>> SCALE_FRAC);
+  assign ratio_step = amp_first_r ? (miss >>> 1) :
+                      amp_slow_r  ? (miss >>> (AMP_SHIFT + 1)) + (miss >>> (AMP_SHIFT + 2)) :
+                                    (miss >>> AMP_SHIFT);
+  assign ratio_next = MISS_W'(ratio_r) + ratio_step;
+  assign amp_next   = MISS_W'(pred_r >>> (SCALE_FRAC + RATIO_FRAC));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      amp_state_r   <= AMP_IDLE;
+      amp_first_r   <= 1'b0;
+      amp_slow_r    <= 1'b0;
+      amp_unit_r    <= 1'b0;
+      pilot_ready_r <= 1'b0;
+      solve_left_r  <= '0;
+      root_in_r     <= '0;
+      root_rem_r    <= '0;
+      root_r        <= '0;
+      root_step_r   <= '0;
+      root_lead_r   <= '0;
+      gain_r        <= '0;
+      ratio_r       <= '0;
+      pred_r        <= '0;
+      amp_r         <= '0;
+    end else begin
+      if (state_r == ST_LOOP) pilot_ready_r <= 1'b1;
+
+      unique case (amp_state_r)
+        AMP_IDLE: begin
+          if (o_take) begin
+            amp_first_r <= !have_phase_r;
+            root_in_r   <= i_energy;
+            root_rem_r  <= '0;
+            root_r      <= '0;
+            root_step_r <= ROOT_IW'(ROOT_W - 1);
+            amp_state_r <= AMP_ROOT;
+          end
+        end
+
+        // Restoring square root, one bit a clock
+        AMP_ROOT: begin
+          root_in_r <= root_in_r << 2;
+          if (root_shifted >= root_trial) begin
+            root_rem_r <= (REM_W - 2)'(root_shifted - root_trial);
+            root_r     <= {root_r[ROOT_W-2:0], 1'b1};
+          end else begin
+            root_rem_r <= (REM_W - 2)'(root_shifted);
+            root_r     <= {root_r[ROOT_W-2:0], 1'b0};
+          end
+          root_step_r <= root_step_r - 1'b1;
+          if (root_step_r == '0) amp_state_r <= AMP_GAIN;
+        end
+
+        // Gain against the first block's root, from 1 to 2 on that block.
+        // A first block with no weight energy leaves the gain at one.
+        AMP_GAIN: begin
+          if (amp_first_r) begin
+            root_lead_r <= lead;
+            amp_unit_r  <= (root_r == '0);
+            amp_slow_r  <= scaled[SCALE_FRAC-1];
+          end
+          if ((amp_first_r && root_r == '0) || (!amp_first_r && amp_unit_r))
+            gain_r <= SCALE_W'(2 ** SCALE_FRAC);
+          else if (scaled[ROOT_W+SCALE_FRAC:SCALE_W] != '0) gain_r <= '1;
+          else gain_r <= SCALE_W'(scaled);
+          amp_state_r <= AMP_WAIT;
+        end
+
+        AMP_WAIT: begin
+          if (pilot_ready_r && state_r != ST_LOOP) begin
+            pilot_ready_r <= 1'b0;
+            solve_left_r  <= amp_first_r ? 4'(SOLVE_STEPS) : 4'd1;
+            if (amp_first_r) ratio_r <= RATIO_W'({amp_inst_r, {RATIO_FRAC{1'b0}}});
+            amp_state_r <= AMP_PREDICT;
+          end
+        end
+
+        AMP_PREDICT: begin
+          pred_r      <= ratio_r * signed'({1'b0, gain_r});
+          amp_state_r <= AMP_STEP;
+        end
+
+        AMP_STEP: begin
+          if (ratio_next < 0) ratio_r <= '0;
+          else if (ratio_next > RATIO_MAX) ratio_r <= RATIO_W'(RATIO_MAX);
+          else ratio_r <= RATIO_W'(ratio_next);
+          solve_left_r <= solve_left_r - 1'b1;
+          amp_state_r  <= (solve_left_r == 4'd1) ? AMP_FINAL : AMP_PREDICT;
+        end
+
+        AMP_FINAL: begin
+          pred_r      <= ratio_r * signed'({1'b0, gain_r});
+          amp_state_r <= AMP_OUT;
+        end
+
+        AMP_OUT: begin
+          if (amp_first_r) amp_r <= amp_inst_r;
+          else if (amp_next < 0) amp_r <= '0;
+          else if (amp_next > MISS_W'(2 ** AMP_W - 1)) amp_r <= '1;
+          else amp_r <= AMP_W'(amp_next);
+          amp_state_r <= AMP_IDLE;
+        end
+
+        default: amp_state_r <= AMP_IDLE;
       endcase
     end
   end
@@ -245,11 +426,26 @@ module mub_rake_track
   logic                           boundary;
   logic        [   SLIP_ID_W-1:0] ref_block_now;
   logic                           apply;
+  logic signed [       ACC_W-1:0] drift_next;
+  delta_t                         delta_next;
+
+  // Offset at the middle of a block, rounded to 2^-8 sample and held within
+  // one sample
+  function automatic delta_t to_delta(input logic signed [ACC_W-1:0] acc);
+    logic signed [ACC_W-1:0] rounded;
+    rounded = (acc + ACC_W'(2 ** (DACC_W - DELTA_FRAC - 1))) >>> (DACC_W - DELTA_FRAC);
+    if (rounded > ACC_W'(2 ** DELTA_FRAC)) return DELTA_W'(2 ** DELTA_FRAC);
+    if (rounded < -ACC_W'(2 ** DELTA_FRAC)) return -DELTA_W'(2 ** DELTA_FRAC);
+    return DELTA_W'(rounded);
+  endfunction
 
   assign drift_sum     = drift_r + ACC_W'(step_r);
   assign boundary      = ref_started_r && (ref_left_r < BLOCK_LEFT_W'(LANES));
   assign ref_block_now = boundary ? ref_block_r + 1'b1 : ref_block_r;
   assign apply         = boundary && (pending_r != '0) && (pending_block_r == ref_block_r + 2'd2);
+  assign drift_next    = !apply ? drift_sum : (pending_r > 0) ? drift_sum - ACC_ONE :
+                         drift_sum + ACC_ONE;
+  assign delta_next    = to_delta(drift_next);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -265,6 +461,7 @@ module mub_rake_track
       pending_block_r <= '0;
       o_slip          <= '0;
       o_slip_block    <= '0;
+      o_delta         <= '0;
     end else begin
       rate_r <= i_base_rate - RATE_W'(corr_prod_r >>> RECIP_SHIFT);
       step_r <= (RATE_W + 2)'(rate_r) + ((RATE_W + 2)'(rate_r) <<< 1);
@@ -274,7 +471,9 @@ module mub_rake_track
       if (i_ref_load) begin
         ref_wait_r  <= i_ref_offset;
         ref_armed_r <= 1'b1;
-        drift_r     <= ACC_W'(signed'({i_ref_phase, {(DACC_W - 6) {1'b0}}}));
+        drift_r     <= i_ref_phase;
+        o_delta[0]  <= to_delta(i_ref_phase - (ACC_W'(i_base_rate) <<< 9));
+        o_delta[1]  <= to_delta(i_ref_phase);
       end else if (ref_armed_r && !ref_started_r) begin
         ref_wait_r <= ref_wait_r - OFFSET_W'(LANES);
         if (ref_wait_r < OFFSET_W'(LANES)) begin
@@ -284,18 +483,19 @@ module mub_rake_track
       end
 
       // Blocks of the tracked path. The start of a slipped block moves with
-      // the slip, so the reload before it takes the slip in.
+      // the slip, so the reload before it takes the slip in. At the start of
+      // block k the accumulator gives the offset at the middle of block k + 1.
       if (ref_started_r) begin
         if (boundary) begin
           ref_block_r <= ref_block_now;
           ref_left_r  <= ref_left_r + BLOCK_RELOAD + (apply ? BLOCK_LEFT_W'(pending_r) : '0);
+          o_delta[ref_block_now+1'b1] <= delta_next;
         end else begin
           ref_left_r <= ref_left_r - BLOCK_LEFT_W'(LANES);
         end
 
-        drift_r <= drift_sum;
+        drift_r <= drift_next;
         if (apply) begin
-          drift_r   <= (pending_r > 0) ? drift_sum - ACC_ONE : drift_sum + ACC_ONE;
           pending_r <= '0;
         end else if (pending_r == '0 && drift_sum >= ACC_HALF) begin
           pending_r       <= 2'sd1;
@@ -431,6 +631,24 @@ module mub_rake_track
   a_slip_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
     (o_slip != '0) |-> ##[0:172] apply);
+  // Both blocks around a slip are within one block's motion and two steps of
+  // half a sample, which bounds the edge weights and so the gain step
+  logic [DELTA_W-1:0] slip_margin;
+  logic [DELTA_W-1:0] before_abs;
+  logic [DELTA_W-1:0] after_abs;
+
+  assign slip_margin = DELTA_W'((rate_r < 0 ? -rate_r : rate_r) >>> (DACC_W - DELTA_FRAC - 9)) +
+                       DELTA_W'(2);
+  assign before_abs  = o_delta[ref_block_now][DELTA_W-1] ? -o_delta[ref_block_now] :
+                       o_delta[ref_block_now];
+  assign after_abs   = delta_next[DELTA_W-1] ? -delta_next : delta_next;
+
+  a_slip_at_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    apply |-> (before_abs + slip_margin >= DELTA_W'(2 ** (DELTA_FRAC - 1))) &&
+              (after_abs + slip_margin >= DELTA_W'(2 ** (DELTA_FRAC - 1))) &&
+              (before_abs <= DELTA_W'(2 ** (DELTA_FRAC - 1)) + slip_margin) &&
+              (after_abs <= DELTA_W'(2 ** (DELTA_FRAC - 1)) + slip_margin));
   a_cordic_result_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
     cordic_done |-> (state_r == ST_VECTOR || state_r == ST_ROTATE));

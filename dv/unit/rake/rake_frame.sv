@@ -11,6 +11,24 @@ package rake_frame_pkg;
   localparam longint IDX_MOD = 64'd1 << 34;
   localparam real PI = 3.14159265358979323846;
   localparam int DATA_POS[12] = '{1, 2, 3, 5, 6, 7, 9, 10, 11, 13, 14, 15};
+  // Gaussian low-pass of -3 dB at 250 MHz, in samples of 998.4 MS/s
+  localparam real GAUSS_SIGMA = 0.529;
+  localparam int PULSE_STEPS = 64;
+  localparam real PULSE_LEFT = 4.0;
+  localparam real PULSE_RIGHT = 5.0;
+
+  // Abramowitz and Stegun 7.1.26, error below 1.5e-7
+  function automatic real erf(real x);
+    real t;
+    real y;
+    real sign;
+    sign = (x < 0.0) ? -1.0 : 1.0;
+    x    = (x < 0.0) ? -x : x;
+    t    = 1.0 / (1.0 + 0.3275911 * x);
+    y    = 1.0 - (((((1.061405429 * t - 1.453152027) * t) + 1.421413741) * t - 0.284496736) * t
+                  + 0.254829592) * t * $exp(-x * x);
+    return sign * y;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Frame: symbols, chips, channel and timeline
@@ -42,6 +60,13 @@ package rake_frame_pkg;
     // linearly between DAC samples, as a band-limited front end would
     real    delay_frac;
     bit     smooth;
+    // A held DAC sample through the Gaussian low-pass instead, with the taps
+    // of all paths summed per bin and the 16 strongest taken, as the
+    // estimate gives them. tap_pos is the path's position past bin 256's lag
+    // where the taps were measured.
+    bit     gauss;
+    real    pulse              [          ];
+    real    tap_pos;
     // Preamble pairs sent on tl: an estimate of est_pairs pairs (N_cir, none
     // when 0), then up to the SFD pair, sfd_pair pairs after the first. An
     // SFD pair within the estimate stops it. The tracked position of pair n
@@ -109,6 +134,8 @@ package rake_frame_pkg;
       this.plateau_bin        = 257;
       this.delay_frac         = 0.0;
       this.smooth             = 0;
+      this.gauss              = 0;
+      this.tap_pos            = 0.0;
       this.est_pairs          = 0;
       this.sfd_pair           = 0;
       this.est_bias           = 0.0;
@@ -157,10 +184,84 @@ package rake_frame_pkg;
       end
       foreach (pre_chip[c]) pre_chip[c] = ($urandom_range(1) == 1) ? 10 : -10;
       drift_true = drift_tl - freq / (ratio2 / 2.0);
+      if (gauss) build_pulse();
       set_fingers();
       if (no_pair) used = '{default: 0};
       if (est_pairs > 0) set_pairs();
+      else if (gauss) set_channel_taps();
       else if (smooth) set_shifted_taps();
+    endfunction
+
+    // Response at t samples after the start of one held DAC sample
+    function void build_pulse();
+      real scale;
+      scale = GAUSS_SIGMA * $sqrt(2.0);
+      pulse = new[int'((PULSE_LEFT + PULSE_RIGHT) * PULSE_STEPS) + 2];
+      foreach (pulse[i]) begin
+        real t;
+        t        = real'(i) / PULSE_STEPS - PULSE_LEFT;
+        pulse[i] = 0.5 * (erf(t / scale) - erf((t - 1.0) / scale));
+      end
+    endfunction
+
+    function real sample_pulse(real t);
+      real pos;
+      int  i;
+      pos = (t + PULSE_LEFT) * PULSE_STEPS;
+      i   = int'($floor(pos));
+      if (i < 0 || i >= pulse.size() - 1) return 0.0;
+      return pulse[i] + (pos - real'(i)) * (pulse[i+1] - pulse[i]);
+    endfunction
+
+    // Taps of every path at the SFD pair's tracked position, summed per bin,
+    // the 16 strongest above 2 % of the peak, with no pair pulses
+    function void set_channel_taps();
+      longint q;
+      real    tap_re_b [40];
+      real    tap_im_b [40];
+      bit     taken    [40];
+      real    peak;
+      int     n_used;
+      q          = longint'($floor(64.0 * pair_pos(0) + 0.5));
+      sfd_shift  = int'((q >>> 6) + 1026 - sfd_idx);
+      frac_sfd   = int'(q & 63);
+      frac_start = frac_sfd;
+      tap_pos    = real'(q) / 64.0 - real'(q >>> 6);
+      peak       = 0.0;
+      for (int b = 0; b < 40; b++) begin
+        tap_re_b[b] = 0.0;
+        tap_im_b[b] = 0.0;
+        taken[b]    = 0;
+        for (int p = 0; p < paths; p++) begin
+          real g;
+          g = chip_gain(real'(b - 8 - delay[p]) - tap_pos);
+          tap_re_b[b] += g * gain_re[p];
+          tap_im_b[b] += g * gain_im[p];
+        end
+        if ($sqrt(tap_re_b[b] ** 2 + tap_im_b[b] ** 2) > peak)
+          peak = $sqrt(tap_re_b[b] ** 2 + tap_im_b[b] ** 2);
+      end
+      for (int f = 0; f < FINGER_SLOTS; f++) used[f] = 0;
+      for (n_used = 0; n_used < FINGER_SLOTS; n_used++) begin
+        int  best;
+        real best_mag;
+        best     = -1;
+        best_mag = 0.02 * peak;
+        for (int b = 0; b < 40; b++) begin
+          real mag;
+          mag = $sqrt(tap_re_b[b] ** 2 + tap_im_b[b] ** 2);
+          if (!taken[b] && mag > best_mag) begin
+            best     = b;
+            best_mag = mag;
+          end
+        end
+        if (best < 0) break;
+        taken[best]    = 1;
+        bin[n_used]    = 256 + best - 8;
+        tap_re[n_used] = $rtoi(tap_re_b[best] / peak * 16384.0);
+        tap_im[n_used] = $rtoi(tap_im_b[best] / peak * 16384.0);
+        used[n_used]   = 1;
+      end
     endfunction
 
     // Taps of every path taken at one position, tap_shift/64 sample before
@@ -201,6 +302,7 @@ package rake_frame_pkg;
     // Chip gain in a received sample p samples after the chip's start, for
     // a channel that interpolates between the two held DAC samples
     function real chip_gain(real p);
+      if (gauss) return sample_pulse(p) + sample_pulse(p - 1.0);
       if (!smooth) return (p >= 0.0 && p < 2.0) ? 1.0 : 0.0;
       if (p <= -1.0 || p >= 2.0) return 0.0;
       if (p < 0.0) return 1.0 + p;
@@ -372,7 +474,19 @@ package rake_frame_pkg;
         pos = (real'(n - sfd_idx - delay[p]) - delay_frac) / (1.0 + drift_true);
         k   = longint'($floor(pos));
         tx_sample(k, x_re, x_im);
-        if (smooth) begin
+        if (gauss) begin
+          x_re = 0.0;
+          x_im = 0.0;
+          for (longint j = k - 3; j <= k + 2; j++) begin
+            real g;
+            real held_re;
+            real held_im;
+            g = sample_pulse(pos - real'(j));
+            tx_sample(j, held_re, held_im);
+            x_re += g * held_re;
+            x_im += g * held_im;
+          end
+        end else if (smooth) begin
           real next_re;
           real next_im;
           real w;

@@ -119,6 +119,15 @@ module tb_rake;
     fr.max_limit  = 5.0;
   endfunction
 
+  function automatic void set_three_tap(rake_frame fr, real frac);
+    fr.gauss      = 1;
+    fr.delay_frac = frac;
+    fr.paths      = 3;
+    fr.delay      = '{0, 3, 8};
+    fr.gain_re    = '{1.0, 0.7079 * $cos(1.0), 0.5012 * $cos(-2.0)};
+    fr.gain_im    = '{0.0, 0.7079 * $sin(1.0), 0.5012 * $sin(-2.0)};
+  endfunction
+
   task automatic setup_case();
     rake_frame fr;
     longint    at;
@@ -209,12 +218,13 @@ module tb_rake;
         min_skips = 1;
       end
       // A path 700 samples after the tracked one, and the tracked path
-      // already 31/64 sample off its taps at the header, so that a slip is
-      // due before that path's finger starts
+      // already 33/64 sample off its taps 768 samples into the header (28/64
+      // at the SFD pair), so that a slip is due before that path's finger
+      // starts
       "late_finger": begin
         fr = new("late_finger", 64, 64'd40000);
         set_late_path(fr);
-        fr.tap_shift = -31;
+        fr.tap_shift = -28;
         frames.push_back(fr);
         min_repeats = 1;
       end
@@ -223,9 +233,28 @@ module tb_rake;
       "late_finger_wait": begin
         fr = new("late_finger_wait", 64, 64'd40000);
         set_late_path(fr);
-        fr.tap_shift = -30;
+        fr.tap_shift = -27;
         frames.push_back(fr);
         min_repeats = 2;
+      end
+      // Three paths of 0, -3 and -6 dB at 0, 3 and 8 samples through the
+      // Gaussian low-pass, 0.3 sample past the grid, so that the taps are not
+      // symmetric about their centre, at +40 ppm over 240 blocks (four or
+      // five skips). Every block is checked against the combining model.
+      "slip_gain": begin
+        fr = new("slip_gain", 240, 64'd100000);
+        set_three_tap(fr, 0.3);
+        fr.drift_tl = 40.0e-6;
+        frames.push_back(fr);
+        min_skips = 4;
+      end
+      // As slip_gain, 0.7 sample past the grid at -40 ppm (repeats)
+      "slip_gain_repeat": begin
+        fr = new("slip_gain_repeat", 240, 64'd100000);
+        set_three_tap(fr, 0.7);
+        fr.drift_tl = -40.0e-6;
+        frames.push_back(fr);
+        min_repeats = 4;
       end
       // Three paths and 13 weak fingers on empty bins, -100 ppm
       "multipath": begin
@@ -450,10 +479,337 @@ module tb_rake;
   end
 
   // ---------------------------------------------------------------------------
+  // Combining model
+  // ---------------------------------------------------------------------------
+  // The model takes the path's offset at each block's middle from the
+  // channel's drift and slips where it passes half a sample, as the RAKE
+  // description (sections 4.1 and 6.1) gives them. The despread symbols
+  // come from the same quantized samples that the DUT receives, and the
+  // output scale is 2 per unit weight and front-end unit. The DUT knows the
+  // offset only to half a step of tl.peak_frac and of its 2^-8 sample table
+  // (OFFSET_STEP / 2).
+  localparam real OFFSET_STEP = 1.0 / 64.0 + 1.0 / 256.0;
+  localparam real SLIP_STEP = 1.0 / 128.0;
+  localparam real ROUND_MARGIN = 0.001;
+  localparam real AMP_LIMIT = 0.04;
+  localparam real LAG_LIMIT = 1.0;
+  localparam int LAG_FROM = 8;
+
+  int  cache_re    [longint];
+  int  cache_im    [longint];
+  int  model_slips;
+  int  model_slip_count;
+  real gain_err_max;
+  real amp_err_max;
+  real step_max;
+  real step_bound;
+  real model_sq;
+  real model_max;
+  real model_gain [1024];
+  real amp_errors [1024];
+
+  function automatic void rx_quantized(longint idx, output int re, output int im);
+    if (!cache_re.exists(idx)) begin
+      real sum_re;
+      real sum_im;
+      sum_re = 0.0;
+      sum_im = 0.0;
+      foreach (frames[f]) begin
+        if (frames[f].active_at(idx)) begin
+          real x_re;
+          real x_im;
+          frames[f].rx_sample(idx, x_re, x_im);
+          sum_re += x_re;
+          sum_im += x_im;
+        end
+      end
+      cache_re[idx] = quantize(sum_re);
+      cache_im[idx] = quantize(sum_im);
+    end
+    re = cache_re[idx];
+    im = cache_im[idx];
+  endfunction
+
+  // Offset of the path from its taps at the middle of block b, in samples
+  function automatic real block_offset(rake_frame fr, int b);
+    real    pos;
+    longint q;
+    pos = fr.pair_pos(0);
+    q   = longint'($floor(64.0 * pos + 0.5));
+    return pos - real'(q) / 64.0 + (1026.0 + 512.0 * b + 256.0) * fr.drift_true;
+  endfunction
+
+  // Slips before block b: blocks 0 and 1 share the first grid
+  function automatic int block_slips(rake_frame fr, int b);
+    return int'($floor(block_offset(fr, (b < 1) ? 1 : b) + 0.5));
+  endfunction
+
+  function automatic int neighbour(rake_frame fr, int f, int side);
+    for (int g = 0; g < FINGER_SLOTS; g++) begin
+      if (fr.used[g] && fr.bin[g] == fr.bin[f] + side) return g;
+    end
+    return -1;
+  endfunction
+
+  // Combined block b (output scale) on the grid of the given slip count,
+  // with the pilot sum of the edge fingers' terms for the slip bound and
+  // of each weight's motion for the offset's rounding
+  function automatic void model_block(rake_frame fr, int b, int slips, output real c_re[16],
+                                      output real c_im[16], output real edge_sum,
+                                      output real move_sum);
+    real    offset;
+    longint q;
+    longint base;
+    offset   = block_offset(fr, b) - real'(slips);
+    q        = longint'($floor(64.0 * fr.pair_pos(0) + 0.5));
+    base     = (q >>> 6) + 1026 + slips + 512 * longint'(b);
+    edge_sum = 0.0;
+    move_sum = 0.0;
+    for (int m = 0; m < 16; m++) begin
+      c_re[m] = 0.0;
+      c_im[m] = 0.0;
+    end
+    for (int f = 0; f < FINGER_SLOTS; f++) begin
+      int  early;
+      int  late;
+      int  side;
+      real h_re;
+      real h_im;
+      real n_re;
+      real n_im;
+      real w_re;
+      real w_im;
+      real y_re     [16];
+      real y_im     [16];
+      real pilot_mag;
+      if (!fr.used[f]) continue;
+      early = neighbour(fr, f, -1);
+      late  = neighbour(fr, f, 1);
+      side  = (offset >= 0.0) ? early : late;
+      h_re  = real'(fr.tap_re[f]) / 16384.0;
+      h_im  = real'(fr.tap_im[f]) / 16384.0;
+      if (early < 0 && late < 0) begin
+        n_re = h_re;
+        n_im = h_im;
+      end else if (side < 0) begin
+        n_re = -h_re;
+        n_im = -h_im;
+      end else begin
+        n_re = real'(fr.tap_re[side]) / 16384.0;
+        n_im = real'(fr.tap_im[side]) / 16384.0;
+      end
+      w_re = h_re + ((offset < 0.0) ? -offset : offset) * (n_re - h_re);
+      w_im = h_im + ((offset < 0.0) ? -offset : offset) * (n_im - h_im);
+      for (int m = 0; m < 16; m++) begin
+        y_re[m] = 0.0;
+        y_im[m] = 0.0;
+        for (int j = 0; j < 16; j++) begin
+          int r_re;
+          int r_im;
+          int sign;
+          sign = ($countones(j & m) % 2 == 1) ? -1 : 1;
+          rx_quantized(base + 2 * (16 * j + m) + fr.bin[f] - 256, r_re, r_im);
+          y_re[m] += sign * r_re;
+          y_im[m] += sign * r_im;
+        end
+        c_re[m] += 2.0 * (w_re * y_re[m] + w_im * y_im[m]);
+        c_im[m] += 2.0 * (w_re * y_im[m] - w_im * y_re[m]);
+      end
+      pilot_mag = 2.0 * $sqrt((y_re[0] - y_re[4] + y_re[8] - y_re[12]) ** 2 +
+                              (y_im[0] - y_im[4] + y_im[8] - y_im[12]) ** 2);
+      move_sum += $sqrt((n_re - h_re) ** 2 + (n_im - h_im) ** 2) * pilot_mag;
+      if ((early < 0) != (late < 0)) edge_sum += $sqrt(h_re ** 2 + h_im ** 2) * pilot_mag;
+    end
+  endfunction
+
+  // Least-squares gain of 12 data symbols against those sent
+  function automatic real ls_gain(rake_frame fr, int b, real y_re[12], real y_im[12]);
+    real num_re;
+    real num_im;
+    real den;
+    num_re = 0.0;
+    num_im = 0.0;
+    den    = 0.0;
+    for (int n = 0; n < 12; n++) begin
+      int m;
+      m = DATA_POS[n];
+      num_re += fr.q_re[b][m] * y_re[n] + fr.q_im[b][m] * y_im[n];
+      num_im += fr.q_re[b][m] * y_im[n] - fr.q_im[b][m] * y_re[n];
+      den    += fr.q_re[b][m] ** 2 + fr.q_im[b][m] ** 2;
+    end
+    return $sqrt(num_re ** 2 + num_im ** 2) / den;
+  endfunction
+
+  // Gain of the DUT's block against the model's, the amplitude reference
+  // against the DUT's gain, and at a slip the model's gain on both grids
+  function automatic void check_model(rake_frame fr, int b);
+    real c_re     [16];
+    real c_im     [16];
+    real e_re     [12];
+    real e_im     [12];
+    real d_re     [12];
+    real d_im     [12];
+    real edge_sum;
+    real move_sum;
+    real pilot_re;
+    real pilot_im;
+    real pilot_mag;
+    real gain_model;
+    real gain_dut;
+    real gain_err;
+    real gain_bound;
+    real amp_err;
+    int  slips;
+    slips = block_slips(fr, b);
+    model_block(fr, b, slips, c_re, c_im, edge_sum, move_sum);
+    pilot_re  = c_re[0] - c_re[4] + c_re[8] - c_re[12];
+    pilot_im  = c_im[0] - c_im[4] + c_im[8] - c_im[12];
+    pilot_mag = $sqrt(pilot_re ** 2 + pilot_im ** 2);
+    for (int n = 0; n < 12; n++) begin
+      int m;
+      m       = DATA_POS[n];
+      // model symbols turned back by their own pilots' phase
+      e_re[n] = (c_re[m] * pilot_re + c_im[m] * pilot_im) / pilot_mag;
+      e_im[n] = (c_im[m] * pilot_re - c_re[m] * pilot_im) / pilot_mag;
+      d_re[n] = real'(block_syms[n].re);
+      d_im[n] = real'(block_syms[n].im);
+    end
+    gain_model = ls_gain(fr, b, e_re, e_im);
+    gain_dut   = ls_gain(fr, b, d_re, d_im);
+    if (b < 1024) model_gain[b] = gain_model;
+    gain_err   = gain_dut / gain_model - 1.0;
+    gain_bound = 0.5 * OFFSET_STEP * move_sum / pilot_mag + ROUND_MARGIN;
+    amp_err    = real'(block_syms[0].amp) / (10.0 * gain_dut) - 1.0;
+    if (b < 1024) amp_errors[b] = amp_err;
+
+    // Model symbols scaled and turned by their least-squares gain against
+    // the symbols sent: the channel's own error floor
+    begin
+      real g_re;
+      real g_im;
+      real g_sq;
+      real den;
+      g_re = 0.0;
+      g_im = 0.0;
+      den  = 0.0;
+      for (int n = 0; n < 12; n++) begin
+        int m;
+        m = DATA_POS[n];
+        g_re += fr.q_re[b][m] * c_re[m] + fr.q_im[b][m] * c_im[m];
+        g_im += fr.q_re[b][m] * c_im[m] - fr.q_im[b][m] * c_re[m];
+        den  += fr.q_re[b][m] ** 2 + fr.q_im[b][m] ** 2;
+      end
+      g_re /= den;
+      g_im /= den;
+      g_sq = g_re ** 2 + g_im ** 2;
+      for (int n = 0; n < 12; n++) begin
+        real err;
+        int  m;
+        m   = DATA_POS[n];
+        err = $sqrt(((c_re[m] * g_re + c_im[m] * g_im) / g_sq - fr.q_re[b][m]) ** 2 +
+                    ((c_im[m] * g_re - c_re[m] * g_im) / g_sq - fr.q_im[b][m]) ** 2);
+        model_sq += err * err;
+        if (err > model_max) model_max = err;
+      end
+    end
+
+    if ((gain_err < 0.0 ? -gain_err : gain_err) > gain_err_max)
+      gain_err_max = (gain_err < 0.0) ? -gain_err : gain_err;
+    if ((amp_err < 0.0 ? -amp_err : amp_err) > amp_err_max)
+      amp_err_max = (amp_err < 0.0) ? -amp_err : amp_err;
+    if (gain_err > gain_bound || gain_err < -gain_bound)
+      fail($sformatf("%s block %0d: gain %.4f off the model, bound %.4f", fr.name, b, gain_err,
+                     gain_bound));
+    if (amp_err > AMP_LIMIT || amp_err < -AMP_LIMIT)
+      fail($sformatf("%s block %0d: amplitude %.4f off the gain", fr.name, b, amp_err));
+
+    // The slip itself, on the model alone: the same block on the grid
+    // before and after it
+    if (b > 1 && slips != model_slips) begin
+      real p_re     [16];
+      real p_im     [16];
+      real pre_edge;
+      real pre_move;
+      real pre_mag;
+      real step;
+      real bound;
+      real rate;
+      model_block(fr, b, model_slips, p_re, p_im, pre_edge, pre_move);
+      pre_mag = $sqrt((p_re[0] - p_re[4] + p_re[8] - p_re[12]) ** 2 +
+                      (p_im[0] - p_im[4] + p_im[8] - p_im[12]) ** 2);
+      step    = pilot_mag / pre_mag - 1.0;
+      rate    = (fr.drift_true < 0.0) ? -fr.drift_true : fr.drift_true;
+      bound   = 2.0 * (512.0 * rate + SLIP_STEP) *
+                ((edge_sum > pre_edge) ? edge_sum : pre_edge) / pre_mag;
+      if ((step < 0.0 ? -step : step) > step_max) step_max = (step < 0.0) ? -step : step;
+      if (bound > step_bound) step_bound = bound;
+      if (verbose)
+        $display("%s block %0d: slip, model gain step %.5f, bound %.5f", fr.name, b, step, bound);
+      if (step > bound || step < -bound)
+        fail($sformatf("%s block %0d: model gain steps by %.5f at a slip, bound %.5f", fr.name, b,
+                       step, bound));
+      model_slip_count++;
+    end
+    model_slips = slips;
+    if (verbose)
+      $display("%s block %0d: gain %.3f model %.3f (%+.4f, bound %.4f), amp %0d (%+.4f)", fr.name,
+               b, gain_dut, gain_model, gain_err, gain_bound, block_syms[0].amp, amp_err);
+  endfunction
+
+  // The amplitude's lag behind the gain in blocks, from the least-squares
+  // fit of its error to the gain's relative slope per block. A reference
+  // that lags L blocks is low by L times the slope. The slope is taken over
+  // eight blocks, because the paths' interference moves each block's gain.
+  function automatic void check_lag(rake_frame fr, int blocks);
+    real num;
+    real den;
+    real lag;
+    num = 0.0;
+    den = 0.0;
+    for (int b = LAG_FROM; b < blocks - 4 && b < 1020; b++) begin
+      real slope;
+      slope = (model_gain[b+4] - model_gain[b-4]) / (8.0 * model_gain[b]);
+      num += amp_errors[b] * slope;
+      den += slope * slope;
+    end
+    if (den == 0.0) begin
+      fail($sformatf("%s: the gain never moved, so no lag could be fitted", fr.name));
+      return;
+    end
+    lag = -num / den;
+    $display("       amplitude lag behind the gain %.2f blocks", lag);
+    if (lag > LAG_LIMIT || lag < -LAG_LIMIT)
+      fail($sformatf("%s: amplitude lags the gain by %.2f blocks", fr.name, lag));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
   // Symbols are scaled back to DAC steps by 10 / amp (amp is the size of a
   // pilot) and compared with the symbols sent.
+  // Least-squares gain of a block's symbols, scaled by the amplitude, against
+  // the symbols sent: one for an exact amplitude reference
+  function automatic real block_gain(rake_frame fr, int b);
+    real num_re;
+    real num_im;
+    real den;
+    num_re = 0.0;
+    num_im = 0.0;
+    den    = 0.0;
+    for (int n = 0; n < 12; n++) begin
+      real est_re;
+      real est_im;
+      int  m;
+      m      = DATA_POS[n];
+      est_re = 10.0 * real'(block_syms[n].re) / real'(block_syms[n].amp);
+      est_im = 10.0 * real'(block_syms[n].im) / real'(block_syms[n].amp);
+      num_re += fr.q_re[b][m] * est_re + fr.q_im[b][m] * est_im;
+      num_im += fr.q_re[b][m] * est_im - fr.q_im[b][m] * est_re;
+      den    += fr.q_re[b][m] ** 2 + fr.q_im[b][m] ** 2;
+    end
+    return $sqrt(num_re ** 2 + num_im ** 2) / den;
+  endfunction
+
   function automatic void check_block(rake_frame fr, int f, int b);
     real block_sq;
     block_sq = 0.0;
@@ -482,7 +838,9 @@ module tb_rake;
         if (err > err_max[f]) err_max[f] = err;
       end
     end
-    if (verbose) $display("%s block %0d: rms error %.3f", fr.name, b, $sqrt(block_sq / 12.0));
+    if (fr.gauss) check_model(fr, b);
+    if (verbose) $display("%s block %0d: rms error %.3f gain %.4f", fr.name, b, $sqrt(block_sq / 12.0),
+                          block_gain(fr, b));
   endfunction
 
   function automatic void end_frame(int f);
@@ -652,6 +1010,22 @@ module tb_rake;
                fr.name, blocks_seen[f], expect_blocks, err_count[f], rms, err_max[f]);
       if (blocks_seen[f] != expect_blocks) fail($sformatf("%s: wrong block count", fr.name));
       if (err_count[f] == 0) fail($sformatf("%s: no symbol checked", fr.name));
+      // The Gaussian channel's limits lie just above the model combiner's
+      // own error, which comes from the paths' interference
+      if (fr.gauss) begin
+        real model_rms;
+        model_rms    = $sqrt(model_sq / err_count[f]);
+        fr.rms_limit = model_rms + 0.1;
+        fr.max_limit = model_max + 0.5;
+        $display("model: rms error %.3f, max %.3f, %0d slips, gain off the model by %.4f at most,",
+                 model_rms, model_max, model_slip_count, gain_err_max);
+        $display("       amplitude off the gain by %.4f at most, model step at a slip %.5f (bound %.5f)",
+                 amp_err_max, step_max, step_bound);
+        if (model_slip_count != skips + repeats)
+          fail($sformatf("%0d slips against %0d in the model", skips + repeats, model_slip_count));
+        if (model_slip_count == 0) fail("no slip in the model");
+        check_lag(fr, blocks_seen[f]);
+      end
       if (rms > fr.rms_limit) fail($sformatf("%s: rms error over %.2f", fr.name, fr.rms_limit));
       if (err_max[f] > fr.max_limit) fail($sformatf("%s: error over %.2f", fr.name, fr.max_limit));
     end
@@ -689,6 +1063,14 @@ module tb_rake;
     skips      = 0;
     repeats    = 0;
     lag_checks = 0;
+    model_slips      = 0;
+    model_slip_count = 0;
+    gain_err_max     = 0.0;
+    amp_err_max      = 0.0;
+    step_max         = 0.0;
+    step_bound   = 0.0;
+    model_sq         = 0.0;
+    model_max        = 0.0;
     send_hdr   = 0;
     send_abort = 0;
     send_stop  = 0;
