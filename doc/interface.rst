@@ -300,7 +300,7 @@ CIR_IM                31:0     IM                0          imaginary part captu
 CIR_INFO              9:0      PEAK_BIN          0          bin of the largest magnitude
 CIR_INFO              22:16    PAIRS             0          pairs accumulated, est.pairs
 CIR_INFO              24       VALID             0          the estimate can be read
-CIR_INFO              25       GROUP             0          the main bank was empty, the group bank is read
+CIR_INFO              25       reserved          0          reads zero
 ====================  =======  ================  =========  ==========================================
 
 DET_THRESHOLD is the detection threshold relative to the mean detection
@@ -593,12 +593,14 @@ single path with no noise every bin but the two plateau bins of the path
 is zero, apart from the correlation of the sample quantization.
 
 CIR_INFO.VALID is set when the estimate of a frame with at least one
-accumulated pair has been read out to the first-path unit and the rake,
+folded two-pair group has been read out to the first-path unit and the rake,
 which is before the frame's timestamp is reported. It is cleared by reset
 and in the first clock of the next receive frame, when STATUS.STATE shows
-RX_FRAME. PEAK_BIN, PAIRS and GROUP describe the same estimate and change
-only when VALID is set. PAIRS counts the pairs in the bank that is read,
-so with GROUP set it is 1 or 2.
+RX_FRAME. PEAK_BIN and PAIRS describe the same estimate and change only
+when VALID is set. PAIRS counts the pairs of the folded groups, an even
+number from 2 to N_cir. An estimate stopped by the SFD before its first
+group was folded is empty and leaves VALID clear, because a group is
+complete only when the pair after it is positive.
 
 A read of CIR_RE while VALID is set is extended by wait states (PREADY
 low) until the bin arrives, at most 8 clocks after its access phase

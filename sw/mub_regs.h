@@ -270,7 +270,5 @@
 #define MUB_CIR_INFO_PAIRS_MASK         0x007F0000u
 #define MUB_CIR_INFO_VALID_SHIFT        24u
 #define MUB_CIR_INFO_VALID_MASK         0x01000000u
-#define MUB_CIR_INFO_GROUP_SHIFT        25u
-#define MUB_CIR_INFO_GROUP_MASK         0x02000000u
 
 #endif /* MUB_REGS_H */

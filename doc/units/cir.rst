@@ -93,18 +93,21 @@ dropped, and the main bank keeps the whole groups folded before it. The
 outcome of a stop at pair z of the estimate is given in the following
 table.
 
-================  ==========  =================  =====  =========
-Stop at pair z    Bank read   est.pairs          empty  short_est
-================  ==========  =================  =====  =========
-none              main        N                  0      0
-z = 0             none        0                  1      1
-z = 1 or 2        group       z                  1      1
-3 <= z <= N       main        2 floor((z-1)/2)   0      1
-================  ==========  =================  =====  =========
+================  =================  =====  =========
+Stop at pair z    est.pairs          empty  short_est
+================  =================  =====  =========
+none              N                  0      0
+z <= 2            0                  1      1
+3 <= z <= N       2 floor((z-1)/2)   0      1
+================  =================  =====  =========
 
-An SFD before tl.est_start gives est.pairs = 0 with empty set and
-short_est clear. With est.pairs = 0 no window is sent and fingers carries
-no used finger.
+The open group is never read out. The b segment of its last pair overlaps
+the a segment of the stopping pair, and the cross terms of that overlap
+cancel only against a following positive pair. A stop before the first
+fold (z of 1 or 2) therefore leaves an empty estimate, like a stop at the
+first pair. An SFD before tl.est_start gives est.pairs = 0 with empty set
+and short_est clear. With est.pairs = 0 no window is sent, fingers carries
+no used finger and the estimate cannot be read by the host.
 
 The bins are exact integer sums. For a single path on the Golay pair every
 bin but the two plateau bins is zero, because each folded group has a
@@ -114,8 +117,8 @@ positive pair on both sides.
 =========
 
 The readout runs after the last pair of the schedule has left the update
-pipeline. It reads all four banks in parallel, 256 clocks for the scan,
-from the main bank or, when the main bank is empty, from the group bank.
+pipeline. It reads the main RAM of all four banks in parallel, 256 clocks
+for the scan. An empty estimate skips the scan and sends est alone.
 
 The magnitude of a bin with rails (x, y) is
 
@@ -137,7 +140,7 @@ noise           floor(sum of the magnitudes of bins 0 to 127 / 128)
 anchor          tl.peak_idx of the first estimate pair
 step_sum        S of the last folded group
 step_acc        sum of S over the folded groups
-pairs           pairs in the bank that was read
+pairs           pairs of the folded groups, 0 for an empty estimate
 short_est       the estimate was stopped by a negative pair or an SFD
 empty           the main bank holds no group
 ==============  ==============================================================
@@ -169,19 +172,17 @@ cir_req.bin               in         bin to read, 0 to 1,023
 cir_rsp.readable          out        the estimate can be read (CIR_INFO.VALID)
 cir_rsp.peak_bin          out        est.peak_bin of the readable estimate
 cir_rsp.pairs             out        est.pairs of the readable estimate
-cir_rsp.group             out        the group bank is read
 cir_rsp.valid             out        one clock, cir_rsp.value holds the bin
 cir_rsp.value             out        both rails of the bin, 24 bits each
 ========================  =========  ==========================================
 
 readable is set in the clock in which fingers.valid is high, for an
-estimate with est.pairs above zero. peak_bin, pairs and group are taken in
-the same clock and hold until readable is set again. readable is cleared
+estimate with est.pairs above zero. peak_bin and pairs are taken in the
+same clock and hold until readable is set again. readable is cleared
 by reset and in the clock after tl.frame_start, which is the first clock
 in which the host sequencer shows RX_FRAME. An abort does not clear it.
 
-A request is taken only while readable is set. It reads the bank that the
-last readout used, the main bank or, when that was empty, the group bank.
+A request is taken only while readable is set and reads the main bank.
 Bin b lies in bank b mod 4 at address b div 4. The read runs in the
 stages given in the following table, so the response follows its request
 by exactly 4 clocks. One request can be taken in every clock.
@@ -235,7 +236,29 @@ est and fingers are one-clock pulses. The fingers data hold until the next
 estimate starts its readout. An abort (rx_cmd.abort or tl.abort) and
 tl.frame_start clear the estimate at once and nothing is sent for it.
 
-7 Tests
+7 RAM access
+============
+
+Each bank RAM and the delay RAM is a mub_ram_1r1w, whose read of an
+address written in the same clock is undefined in the macro. No read of
+the unit meets a write to its address, as follows.
+
+- An update reads its bin in the clock of its item and writes it three
+  clocks later. A bank receives the addresses of a segment in rising order
+  and the same address again only in the next segment, 256 addresses (about
+  341 clocks) later, so a read never meets a write of its own or an earlier
+  bin. The group RAM is read only for an add or a fold, and the main RAM
+  only for a fold that adds.
+- The readout and the host read the main RAM only while no update is in
+  the pipeline (readout_idle_a, host_read_alone_a).
+- The delay RAM reads the entry one ahead of the one being written.
+
+The assertions no_read_write_hit_a and no_main_read_write_hit_a of
+mub_cir_bank check the first rule at the RAM ports, rmw_apart_a checks
+that no update reads a bin whose earlier update is still in flight, and
+no_collision_a of mub_cir_delay checks the last.
+
+8 Tests
 =======
 
 The testbench (dv/unit/cir) drives corr and tl directly and computes the
@@ -252,7 +275,13 @@ cir_single_path       Golay correlations of one path, N_cir 8, every bin but the
                       plateau exactly zero, every output exact
 cir_groups            three paths on random correlations, N_cir 2, 8 and 64
 cir_early_sfd         a negative pair at each position 0 to N_cir, N_cir 6 and 2,
-                      including the empty main bank and its fallback
+                      including the empty estimates of a stop before the first
+                      fold
+cir_early_sfd_golay   Golay correlations of one path with the SFD pattern from
+                      each position 0 to N_cir + 1, N_cir 6 and 4, estimate
+                      pairs starting on both alternation phases. Every bin of a
+                      delivered estimate but the plateau exactly zero, stops
+                      before the first fold empty and not readable
 cir_step              150 ppm in both directions, steps only between groups
 cir_abort             abort by rx_cmd and by tl inside the estimate, then a whole
                       frame, and an SFD before the estimate start
@@ -268,7 +297,13 @@ cir_readout           reads refused after reset, inside a frame and in the
 All of them passed in the simulator. The testbench also builds and runs in
 Verilator 5.052 (``--binary --timing``).
 
-8 Known limitations
+Before a stop ahead of the first fold was made empty, the open group was
+read out to mub_fp, mub_rake and the host port. In cir_early_sfd_golay its
+largest bin off the plateau was then 6,860 with one pair (plateau 71,680)
+and 7,980 with two (plateau 143,360), and these bins went into the
+fingers.
+
+9 Known limitations
 ===================
 
 A bin step moves every later group by one sample, so after several steps

@@ -26,7 +26,6 @@ module mub_cir
   mub_cir_item_s [ BANKS-1:0]              item;
 
   logic                                    scan_start;
-  logic                                    scan_group;
   logic          [       6:0]              scan_pairs;
   logic                                    scan_short;
   logic                                    scan_empty;
@@ -37,7 +36,6 @@ module mub_cir
 
   logic          [ BANKS-1:0]              rd_en;
   logic          [ BANKS-1:0][BANK_AW-1:0] rd_addr;
-  logic                                    rd_group;
   cplx24_t       [ BANKS-1:0]              rd_data;
   logic          [ BANKS-1:0]              bank_update;
 
@@ -72,7 +70,6 @@ module mub_cir
       .o_next      (next),
       .o_abort     (abort),
       .o_scan_start(scan_start),
-      .o_scan_group(scan_group),
       .o_pairs     (scan_pairs),
       .o_short     (scan_short),
       .o_empty     (scan_empty),
@@ -102,7 +99,6 @@ module mub_cir
         .i_item    (item[bank]),
         .i_rd_en   (rd_en[bank]),
         .i_rd_addr (rd_addr[bank]),
-        .i_rd_group(rd_group),
         .o_rd_data (rd_data[bank]),
         .o_update  (bank_update[bank])
     );
@@ -124,7 +120,6 @@ module mub_cir
       .i_rst_n   (i_rst_n),
       .i_abort   (abort),
       .i_start   (scan_start),
-      .i_group   (scan_group),
       .i_pairs   (scan_pairs),
       .i_short   (scan_short),
       .i_empty   (scan_empty),
@@ -133,7 +128,6 @@ module mub_cir
       .i_step_acc(scan_step_acc),
       .o_rd_en   (scan_rd_en),
       .o_rd_addr (scan_rd_addr),
-      .o_rd_group(rd_group),
       .i_rd_data (rd_data),
       .o_est     (o_est),
       .o_win     (o_win),
@@ -150,7 +144,6 @@ module mub_cir
       .i_frame_start(i_tl.frame_start),
       .i_abort      (abort),
       .i_done       (scan_done),
-      .i_group      (rd_group),
       .i_peak_bin   (o_est.peak_bin),
       .i_pairs      (o_est.pairs),
       .i_req        (i_cir_req),
@@ -175,6 +168,11 @@ module mub_cir
   host_read_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (host_rd_en != '0) |-> (scan_rd_en == '0) && (bank_update == '0));
+
+  // Every estimate sent holds whole folded groups or nothing
+  whole_groups_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_est.valid |-> !o_est.pairs[0] && ((o_est.pairs == '0) == o_est.empty));
 
   win_after_est_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

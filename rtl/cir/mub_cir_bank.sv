@@ -12,7 +12,6 @@ module mub_cir_bank
     input  mub_cir_item_s               i_item,
     input  logic                        i_rd_en,
     input  logic          [BANK_AW-1:0] i_rd_addr,
-    input  logic                        i_rd_group,
     output cplx24_t                     o_rd_data,
     output logic                        o_update
 );
@@ -28,7 +27,6 @@ module mub_cir_bank
   logic          [BANK_AW-1:0] b3_addr_r;
   cplx24_t                     b3_group_r;
   cplx24_t                     b3_main_r;
-  logic                        rd_group_r;
 
   logic                        group_rd_en;
   logic                        main_rd_en;
@@ -37,12 +35,14 @@ module mub_cir_bank
   logic          [ WORD_W-1:0] main_rd_data;
 
   // ===========================================================================
-  // Reads: updates, or the readout once accumulation has drained
+  // Reads: updates, or the main bank once accumulation has drained
   // ===========================================================================
+  // The group bank is never read out. An open group keeps the cross terms of
+  // its segment edges, which only the following positive pair cancels.
   always_comb begin
     if (i_rd_en) begin
-      group_rd_en = i_rd_group;
-      main_rd_en  = !i_rd_group;
+      group_rd_en = 1'b0;
+      main_rd_en  = 1'b1;
       rd_addr     = i_rd_addr;
     end else begin
       group_rd_en = i_item.valid && ((i_item.group_op == OP_ADD) || (i_item.main_op != OP_NONE));
@@ -51,13 +51,7 @@ module mub_cir_bank
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      rd_group_r <= i_rd_group;
-    end
-  end
-
-  assign o_rd_data = rd_group_r ? cplx24_t'(group_rd_data) : cplx24_t'(main_rd_data);
+  assign o_rd_data = cplx24_t'(main_rd_data);
 
   // ===========================================================================
   // Update pipeline
@@ -142,5 +136,16 @@ module mub_cir_bank
   no_read_write_hit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (b3_group_wr_r && group_rd_en) |-> (b3_addr_r != rd_addr));
+
+  no_main_read_write_hit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (b3_main_wr_r && main_rd_en) |-> (b3_addr_r != rd_addr));
+
+  // An update never reads a bin whose earlier update is still in flight
+  rmw_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_item.valid |-> !(b1_item_r.valid && (b1_item_r.addr == i_item.addr)) &&
+                     !(b2_item_r.valid && (b2_item_r.addr == i_item.addr)) &&
+                     !((b3_group_wr_r || b3_main_wr_r) && (b3_addr_r == i_item.addr)));
 
 endmodule

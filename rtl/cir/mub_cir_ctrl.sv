@@ -21,7 +21,6 @@ module mub_cir_ctrl
     output mub_cir_slot_s              o_next,
     output logic                       o_abort,
     output logic                       o_scan_start,
-    output logic                       o_scan_group,
     output logic          [       6:0] o_pairs,
     output logic                       o_short,
     output logic                       o_empty,
@@ -57,7 +56,6 @@ module mub_cir_ctrl
   logic          [       6:0] pairs_r;
   logic                       short_r;
   logic                       empty_r;
-  logic                       group_src_r;
   logic          [       3:0] drain_r;
 
   mub_cir_slot_s              cur_r;
@@ -274,7 +272,6 @@ module mub_cir_ctrl
       pairs_r        <= '0;
       short_r        <= 1'b0;
       empty_r        <= 1'b0;
-      group_src_r    <= 1'b0;
       drain_r        <= '0;
     end else if (i_tl.frame_start) begin
       state_r        <= ST_WAIT_EST;
@@ -287,7 +284,6 @@ module mub_cir_ctrl
       pairs_r        <= '0;
       short_r        <= 1'b0;
       empty_r        <= 1'b0;
-      group_src_r    <= 1'b0;
       n_cir_r        <= 7'(NCIR_MIN);
       if (i_cfg.n_cir > 7'(NCIR_MAX)) begin
         n_cir_r <= 7'(NCIR_MAX);
@@ -316,13 +312,13 @@ module mub_cir_ctrl
         end
 
         ST_ACCUM: begin
+          // With no group folded the estimate is empty, as the open
+          // group alone does not cancel its cross terms
           if (act_stop) begin
             short_r <= 1'b1;
             state_r <= ST_DRAIN;
             if (folded_r == '0) begin
-              empty_r     <= 1'b1;
-              group_src_r <= 1'b1;
-              pairs_r     <= n_r;
+              empty_r <= 1'b1;
             end else begin
               pairs_r <= {folded_r, 1'b0};
             end
@@ -369,7 +365,6 @@ module mub_cir_ctrl
   assign o_scan_start = (state_r == ST_DRAIN) && !cur_r.valid && !next_r.valid &&
                         !cur_pending_r && !next_pending_r && (drain_r == 4'(DRAIN_CLKS)) &&
                         !i_tl.frame_start;
-  assign o_scan_group = group_src_r;
   assign o_pairs = pairs_r;
   assign o_short = short_r;
   assign o_empty = empty_r;

@@ -11,7 +11,6 @@ module mub_cir_read
     input  logic                                  i_frame_start,
     input  logic                                  i_abort,
     input  logic                                  i_done,
-    input  logic                                  i_group,
     input  logic         [BIN_W-1:0]              i_peak_bin,
     input  logic         [      6:0]              i_pairs,
     input  mub_cir_req_s                          i_req,
@@ -22,7 +21,6 @@ module mub_cir_read
 );
 
   logic                readable_r;
-  logic                group_r;
   logic    [      6:0] pairs_r;
   logic    [BIN_W-1:0] peak_bin_r;
 
@@ -44,14 +42,12 @@ module mub_cir_read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       readable_r <= 1'b0;
-      group_r    <= 1'b0;
       pairs_r    <= '0;
       peak_bin_r <= '0;
     end else if (i_frame_start) begin
       readable_r <= 1'b0;
     end else if (i_done && !i_abort && (i_pairs != '0)) begin
       readable_r <= 1'b1;
-      group_r    <= i_group;
       pairs_r    <= i_pairs;
       peak_bin_r <= i_peak_bin;
     end
@@ -104,7 +100,6 @@ module mub_cir_read
   always_comb begin
     o_rsp          = '0;
     o_rsp.readable = readable_r;
-    o_rsp.group    = group_r;
     o_rsp.pairs    = pairs_r;
     o_rsp.peak_bin = peak_bin_r;
     o_rsp.valid    = rsp_valid_r;

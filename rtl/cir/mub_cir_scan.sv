@@ -10,7 +10,6 @@ module mub_cir_scan
     input  logic                                   i_rst_n,
     input  logic                                   i_abort,
     input  logic                                   i_start,
-    input  logic                                   i_group,
     input  logic         [       6:0]              i_pairs,
     input  logic                                   i_short,
     input  logic                                   i_empty,
@@ -19,7 +18,6 @@ module mub_cir_scan
     input  logic signed  [      11:0]              i_step_acc,
     output logic         [ BANKS-1:0]              o_rd_en,
     output logic         [ BANKS-1:0][BANK_AW-1:0] o_rd_addr,
-    output logic                                   o_rd_group,
     input  cplx24_t      [ BANKS-1:0]              i_rd_data,
     output mub_est_s                               o_est,
     output mub_win_s                               o_win,
@@ -81,7 +79,6 @@ module mub_cir_scan
 
   state_e                                 state_r;
   logic         [         7:0]            count_r;
-  logic                                   group_r;
   logic         [         6:0]            pairs_r;
   logic                                   short_r;
   logic                                   empty_r;
@@ -195,7 +192,6 @@ module mub_cir_scan
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      group_r    <= 1'b0;
       pairs_r    <= '0;
       short_r    <= 1'b0;
       empty_r    <= 1'b0;
@@ -203,7 +199,6 @@ module mub_cir_scan
       step_sum_r <= '0;
       step_acc_r <= '0;
     end else if (i_start) begin
-      group_r    <= i_group;
       pairs_r    <= i_pairs;
       short_r    <= i_short;
       empty_r    <= i_empty;
@@ -229,7 +224,6 @@ module mub_cir_scan
   always_comb begin
     o_rd_en    = '0;
     o_rd_addr  = '0;
-    o_rd_group = group_r;
     issue_tag  = '0;
     sort_pop   = '0;
     case (state_r)

@@ -317,7 +317,6 @@ package mub_pkg;
   // readable is CIR_INFO.VALID, valid marks the bin of one request
   typedef struct packed {
     logic       readable;
-    logic       group;
     logic [6:0] pairs;
     logic [9:0] peak_bin;
     logic       valid;

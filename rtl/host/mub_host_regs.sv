@@ -447,7 +447,6 @@ module mub_host_regs
     cir_info_word[CIR_INFO_PEAK_BIN_LSB+:CIR_INFO_PEAK_BIN_W] = i_cir_rsp.peak_bin;
     cir_info_word[CIR_INFO_PAIRS_LSB+:CIR_INFO_PAIRS_W]       = i_cir_rsp.pairs;
     cir_info_word[CIR_INFO_VALID_BIT]                         = i_cir_rsp.readable;
-    cir_info_word[CIR_INFO_GROUP_BIT]                         = i_cir_rsp.group;
   end
 
   // ===========================================================================

@@ -196,7 +196,6 @@ package mub_reg_pkg;
   localparam int CIR_INFO_PAIRS_LSB = 16;
   localparam int CIR_INFO_PAIRS_W = 7;
   localparam int CIR_INFO_VALID_BIT = 24;
-  localparam int CIR_INFO_GROUP_BIT = 25;
 
   // ---------------------------------------------------------------------------
   // Frame setting limits

@@ -326,11 +326,8 @@ module tb_cir;
       exp_bin_re[b] = 0;
       exp_bin_im[b] = 0;
     end
-    if (folded > 0) begin
-      exp_pairs = 2 * folded;
-    end else begin
-      exp_pairs = (stop_at < 2) ? stop_at : 2;
-    end
+    // Only whole folded groups form the estimate
+    exp_pairs = 2 * folded;
     for (int n = 0; n < exp_pairs; n++) begin
       place = exp_place[n];
       for (int b = 0; b < 1024; b++) begin
@@ -448,6 +445,19 @@ module tb_cir;
     int     msb;
     int     shift;
 
+    peak_bin  = 0;
+    peak_mag  = -1;
+    noise_sum = 0;
+    for (int b = 0; b < 1024; b++) begin
+      mags[b] = mag_of(exp_bin_re[b], exp_bin_im[b]);
+      if (mags[b] > peak_mag) begin
+        peak_mag = mags[b];
+        peak_bin = b;
+      end
+      if (b < 128) noise_sum += mags[b];
+    end
+    exp_peak_bin = peak_bin;
+
     check_eq({name, " est count"}, got_est_count, 1);
     check_eq({name, " fingers count"}, got_fingers_count, 1);
     check_eq({name, " pairs"}, got_est.pairs, exp_pairs);
@@ -461,19 +471,6 @@ module tb_cir;
     check_eq({name, " anchor"}, got_est.anchor, exp_anchor);
     check_eq({name, " step_sum"}, got_est.step_sum, exp_step_sum);
     check_eq({name, " step_acc"}, got_est.step_acc, exp_step_acc);
-
-    peak_bin  = 0;
-    peak_mag  = -1;
-    noise_sum = 0;
-    for (int b = 0; b < 1024; b++) begin
-      mags[b] = mag_of(exp_bin_re[b], exp_bin_im[b]);
-      if (mags[b] > peak_mag) begin
-        peak_mag = mags[b];
-        peak_bin = b;
-      end
-      if (b < 128) noise_sum += mags[b];
-    end
-    exp_peak_bin = peak_bin;
     check_eq({name, " peak_bin"}, got_est.peak_bin, peak_bin);
     check_eq({name, " peak_mag"}, got_est.peak_mag, peak_mag);
     check_eq({name, " after_mag"}, got_est.after_mag, mags[(peak_bin+1)%1024]);
@@ -578,7 +575,6 @@ module tb_cir;
     check_eq({name, " readable with fingers"}, readable_seen_at >= 0, 1);
     check_eq({name, " info peak_bin"}, cir_rsp.peak_bin, exp_peak_bin);
     check_eq({name, " info pairs"}, cir_rsp.pairs, exp_pairs);
-    check_eq({name, " info group"}, cir_rsp.group, exp_empty);
     start = $urandom_range(0, 1023);
     for (int k = 0; k < 1024; k++) begin
       send_read((start + k) % 1024, (k % 7 == 3) ? int'($urandom_range(0, 2)) : 0);
@@ -670,6 +666,47 @@ module tb_cir;
       make_synthetic(real'(span_start + 3000), 0.0, paths, 3000);
       make_timeline(real'(span_start + 3000), 0.0);
       run_frame($sformatf("early_sfd_at%0d", position));
+    end
+  endtask
+
+  // One path on real Golay correlations with the SFD pattern starting at each
+  // position of the estimate. Every estimate delivered must hold whole folded
+  // groups, so all bins but the plateau are exactly zero. An open group alone
+  // keeps the cross terms of its segment edges and leaves the estimate empty.
+  task automatic test_early_sfd_golay(input int estimate_len, input int first_pair);
+    path_t paths[$];
+    paths.push_back('{delay: 0.0, amp_re: 70, amp_im: 55});
+    for (int position = 0; position <= estimate_len + 1; position++) begin
+      string  name;
+      int     sfd_first;
+      longint worst;
+      name      = $sformatf("early_sfd_golay_ncir%0d_at%0d", estimate_len, position);
+      sfd_first = first_pair + position;
+      setup_frame(sfd_first + SFD_PAIRS + 1, first_pair, estimate_len);
+      for (int j = 0; j < SFD_PAIRS; j++) pair_neg[sfd_first+j] = SFD_NEG[j];
+      make_golay(span_start + 2500, paths, 0);
+      make_timeline(real'(span_start + 2500 + 1022), 0.0);
+      run_model();
+      drive_frame(-1, 1'b0, sfd_first + SFD_PAIRS - 1);
+      wait_results();
+      check_results(name);
+      check_eq({name, " short"}, got_est.short_est, position <= estimate_len);
+      worst = 0;
+      for (int b = 0; b < 1024; b++) begin
+        if (b != 256 && b != 257) begin
+          longint size;
+          size = (exp_bin_re[b] < 0) ? -exp_bin_re[b] : exp_bin_re[b];
+          if (size > worst) worst = size;
+          size = (exp_bin_im[b] < 0) ? -exp_bin_im[b] : exp_bin_im[b];
+          if (size > worst) worst = size;
+        end
+      end
+      $display("%s: %0d pairs, largest bin off the plateau %0d", name, exp_pairs, worst);
+      check_eq({name, " largest bin off the plateau"}, worst, 0);
+      check_eq({name, " plateau"}, exp_bin_re[256], longint'(exp_pairs) * 1024 * 70);
+      check_eq({name, " empty"}, got_est.empty, position <= 2);
+      check_readout(name);
+      finish_frame();
     end
   endtask
 
@@ -847,6 +884,10 @@ module tb_cir;
       "early_sfd": begin
         test_early_sfd(6);
         test_early_sfd(2);
+      end
+      "early_sfd_golay": begin
+        test_early_sfd_golay(6, 2);
+        test_early_sfd_golay(4, 3);
       end
       "settings": test_settings();
       "abort": begin
