@@ -41,7 +41,13 @@ from p_0 = q_0 = r, so p_9 = C_a and q_9 = C_b as defined in the design
 description (section 3.5), at every sample offset. Stage t is FE_W + t
 bits wide per rail. A delay of d samples is d / 3 whole clocks plus a lane
 rotation of d mod 3. The delay lines of stages 6, 8 and 9 (43, 86 and 171
-clocks) are kept in mub_ram_1r1w, the others in flops.
+clocks) are kept in mub_ram_1r1w, the others in flops. A RAM delay line of
+c clocks writes one entry per clock into 2^ceil(log2 c) entries and reads
+the entry written c - 1 clocks before, which the read register delays by
+the last clock. Its read address therefore never equals its write address,
+which the macro would leave undefined (assertion same_addr_a). The
+1,024-sample delay of the detection metric (section 3) is built the same
+way.
 
 Because D_9 = 256, the last stage also gives the correlations of the two
 256-chip halves: h1 (the delayed p_8, first half) and h2 (q_8, second
@@ -241,6 +247,7 @@ no SFD by pair_num N_rep + 8                           sfd_timeout, tl.abort
 coarse offset beyond 560 kHz                           sfd_timeout, tl.abort
 lock lost for three pairs in a row                     sfd_timeout, tl.abort
 stronger sample elsewhere in the pair (see below)      sfd_timeout, tl.abort
+stronger preamble on the tracked peak (see below)      sfd_timeout, tl.abort
 rx_cmd.abort                                           tl.abort before the SFD
 rx_cmd.restart while searching (see below)             none
 release_fe                                             released
@@ -255,6 +262,18 @@ preamble follows, is kept alive by those sidelobes until the SFD time-out
 otherwise, and the stronger frame is lost. A single path's own sidelobes,
 an echo and the b segment's answer at the largest offset all stay under
 that factor.
+
+A preamble whose a peak arrives within four samples of the tracked peak
+shows nothing stronger elsewhere, and the track would run on into it with
+the old pair count until the SFD time-out. The detection stream therefore
+also marks every sample whose metric is over 4 times (high) and over 32
+times (big) the detection threshold. The frame ends at a pair whose own
+peak is big when the own peak of the pair before, or the detection at
+confirmation, was not high. A tracked path does not change by that much
+from one pair to the next, and because the threshold follows the received
+energy, an AGC step changes both sides alike. A track on a data section
+sits near the threshold, while a preamble at the same power gives about 64
+times the threshold.
 
 A detection that is not confirmed returns to the search without a
 restart. Clearing rx_cmd.arm stops a search but not a frame in progress.
@@ -275,6 +294,12 @@ The refinement averages pair steps with decreasing gain, which is less
 precise than a straight-line fit of the pair phases. At -15 dB per sample
 the offset at the SFD was within 1.8 kHz of the channel's in the 27
 frames at that level of make test-sim TESTS=unit_acq.
+
+A preamble that arrives on the tracked peak ends the track only when its
+own peak exceeds 32 times the detection threshold, which at the default
+threshold takes about 0 dB per sample or more. A weaker one is tracked on
+with the old pair count and is lost at the SFD time-out. The same holds when
+the track's previous own peak was already over 4 times the threshold.
 
 The look-back keeps the largest detected sample since it was last
 replaced. When that sample is 13 clocks old, the next detected sample
@@ -322,6 +347,18 @@ acq_capture         a frame 20 dB stronger starts while a frame at -15 dB is
                     tracked, with its sidelobe at +494 samples on the tracked
                     peak. The weak track ends within four pairs, frame checks on
                     the strong frame
+acq_capture_aligned as acq_capture with the strong frame's a peak 0 (seeds 1 and
+                    2) and 3 (seed 1) samples from the tracked peak. The weak
+                    track ends within four pairs of the strong frame, whose SFD
+                    is found with est_start on pair_num 4
+acq_hdr_gap         a recorded rate-0 frame at 15 dB per sample and 150 kHz,
+                    payload 1, 4, 7, 10, 13 and 40 octets (2 to 6 and 15
+                    blocks), rxhdr.stop up to one block after the header
+                    section, then a frame 300, 682, 1,365 and 2,730 clocks after
+                    its last sample. The restart on the stop, every track
+                    ended, no track off the second frame's path for more than
+                    four of its pairs, and the second frame's SFD within 0.75
+                    sample
 acq_basic_randinit  acq_basic from a random initial state of mub_acq
 ==================  ============================================================
 
@@ -343,6 +380,17 @@ where six random signs must match the pattern (probability 1/64). Of the
 1,200 false tracks in those runs, 6 lasted 9 pairs or more and none gave
 an SFD, so a false SFD has a probability of the order of 1e-4 per false
 alarm and 3e-4 per run.
+
+In acq_hdr_gap (seeds 1 and 2, 48 cases) the search restarted at every
+header stop. 28 tracks were confirmed on the payload or on the first
+samples of the second frame, every one ended, and none lasted more than
+four pairs into the second frame. The second frame was tracked from
+preamble pair 2 in 33 cases and from pairs 3 to 6 in the others. With 16
+preamble pairs and N_cir 8, a track from pair 5 or later gives a short
+estimate. Before the comparison of own peaks between pairs,
+acq_capture_aligned (seed 1) kept the weak track on the strong frame with
+the weak frame's pair count until the SFD time-out, and the strong
+frame's SFD was not found.
 
 Before the comparison with the rest of the pair, acq_capture (seed 1)
 kept the weak track on the strong frame's sidelobe until the SFD time-out.

@@ -165,6 +165,7 @@ module mub_acq_ctrl
   logic                    look_expire;
   logic       [CAND_W-1:0] look_left_r;
   logic       [ WIN_W-1:0] look_m_r;
+  logic                    look_high_r;
   pair_vals_s              look_vals_r;
   logic       [SIDX_W-1:0] look_idx_r;
   logic                    look_wins;
@@ -194,6 +195,7 @@ module mub_acq_ctrl
   always_ff @(posedge i_clk) begin
     if (look_take) begin
       look_m_r    <= best_b2.m;
+      look_high_r <= best_b2.high;
       look_vals_r <= best_b2.v;
       look_idx_r  <= best_idx_b2;
     end
@@ -258,6 +260,7 @@ module mub_acq_ctrl
   // Frame state
   // ===========================================================================
   logic         [    WIN_W-1:0] cand_m_r;
+  logic                         cand_high_r;
   pair_vals_s                   cand_vals_r;
   logic         [   SIDX_W-1:0] cand_idx_r;
   logic         [   CAND_W-1:0] cand_cnt_r;
@@ -339,14 +342,29 @@ module mub_acq_ctrl
   logic                     other_det_r;
   logic        [ WIN_W-1:0] other_m_r;
   logic                     stronger_elsewhere;
+  logic                     high_c_r;
+  logic                     big_c_r;
+  logic                     own_high_r;
+  logic                     own_big_r;
+  logic                     prev_high_r;
+  logic                     stronger_here;
 
   assign near_diff = best_idx_b2 - pos_int;
   assign stronger_elsewhere = own_det_r && other_det_r
                             && ((WIN_W + 2)'(other_m_r) > {own_m_r, 2'b00});
 
+  // A preamble whose a peak arrives on the tracked peak itself leaves
+  // nothing stronger elsewhere. It shows as an own peak over 32 times the
+  // threshold after a pair whose own peak stayed under 4 times, a jump that
+  // a tracked path does not make, with the AGC's steps followed by the
+  // threshold.
+  assign stronger_here = own_big_r && !prev_high_r;
+
   always_ff @(posedge i_clk) begin
     near_c_r <= (near_diff >= -SIDX_W'(NEAR_SAMPLES)) && (near_diff <= SIDX_W'(NEAR_SAMPLES));
     m_c_r    <= best_b2.m;
+    high_c_r <= best_b2.high;
+    big_c_r  <= best_b2.big;
   end
 
   always_ff @(posedge i_clk) begin
@@ -356,16 +374,31 @@ module mub_acq_ctrl
       own_m_r     <= '0;
       other_det_r <= 1'b0;
       other_m_r   <= '0;
+      own_high_r  <= 1'b0;
+      own_big_r   <= 1'b0;
+      prev_high_r <= 1'b1;
     end else begin
       det_c_r <= any_det_b2;
+
+      // Own peak level of the previous pair, the detection's at confirmation
+      if (state_r == ST_CONFIRM) begin
+        prev_high_r <= cand_high_r;
+      end else if (state_r == ST_TRACK && i_trk_done) begin
+        prev_high_r <= own_high_r;
+      end
+
       if (state_r != ST_TRACK || i_trk_done) begin
         own_det_r   <= 1'b0;
         own_m_r     <= '0;
         other_det_r <= 1'b0;
         other_m_r   <= '0;
+        own_high_r  <= 1'b0;
+        own_big_r   <= 1'b0;
       end else if (det_c_r && near_c_r) begin
         own_det_r <= 1'b1;
         if (m_c_r > own_m_r) own_m_r <= m_c_r;
+        if (high_c_r) own_high_r <= 1'b1;
+        if (big_c_r) own_big_r <= 1'b1;
       end else if (det_c_r) begin
         other_det_r <= 1'b1;
         if (m_c_r > other_m_r) other_m_r <= m_c_r;
@@ -405,7 +438,7 @@ module mub_acq_ctrl
                    || (state_r == ST_TRACK && i_fq_reject)
                    || (state_r == ST_TRACK && i_trk_done && !i_trk_found
                        && miss_r == 2'(LOCK_MISSES - 1))
-                   || (state_r == ST_TRACK && i_trk_done && stronger_elsewhere)
+                   || (state_r == ST_TRACK && i_trk_done && (stronger_elsewhere || stronger_here))
                    || (state_r == ST_HDR && i_rxhdr.stop)
                    || (state_r == ST_REL && (i_rxhdr.stop || rel_reached));
   assign cand_m_x4 = {cand_m_r, 2'b00};
@@ -428,6 +461,7 @@ module mub_acq_ctrl
     if (!i_rst_n) begin
       state_r       <= ST_IDLE;
       cand_m_r      <= '0;
+      cand_high_r   <= 1'b0;
       cand_vals_r   <= '0;
       cand_idx_r    <= '0;
       cand_cnt_r    <= '0;
@@ -524,11 +558,13 @@ module mub_acq_ctrl
             end else if (any_det_b2) begin
               if (look_wins) begin
                 cand_m_r    <= look_m_r;
+                cand_high_r <= look_high_r;
                 cand_vals_r <= look_vals_r;
                 cand_idx_r  <= look_idx_r;
                 cand_cnt_r  <= look_left_r;
               end else begin
                 cand_m_r    <= best_b2.m;
+                cand_high_r <= best_b2.high;
                 cand_vals_r <= best_b2.v;
                 cand_idx_r  <= best_idx_b2;
                 cand_cnt_r  <= CAND_W'(CAND_CLOCKS);
@@ -545,6 +581,7 @@ module mub_acq_ctrl
             cand_cnt_r <= cand_cnt_r - 1'b1;
             if (any_det_b2 && best_b2.m > cand_m_r) begin
               cand_m_r    <= best_b2.m;
+              cand_high_r <= best_b2.high;
               cand_vals_r <= best_b2.v;
               cand_idx_r  <= best_idx_b2;
             end
@@ -573,6 +610,7 @@ module mub_acq_ctrl
               state_r <= ST_IDLE;
             end else if (abandon) begin
               cand_m_r    <= best_b2.m;
+              cand_high_r <= best_b2.high;
               cand_vals_r <= best_b2.v;
               cand_idx_r  <= best_idx_b2;
               cand_cnt_r  <= CAND_W'(CAND_CLOCKS);

@@ -177,9 +177,11 @@ module mub_acq_metric
     end
     o_metric.idx <= idx_s5;
     for (int lane = 0; lane < LANES; lane++) begin
-      o_metric.lane[lane].m   <= win_s5[lane];
-      o_metric.lane[lane].det <= metric3_s5[lane] > thr_r;
-      o_metric.lane[lane].v   <= vals_s5[lane];
+      o_metric.lane[lane].m    <= win_s5[lane];
+      o_metric.lane[lane].det  <= metric3_s5[lane] > thr_r;
+      o_metric.lane[lane].high <= (metric3_s5[lane] >> 2) > thr_r;
+      o_metric.lane[lane].big  <= (metric3_s5[lane] >> 5) > thr_r;
+      o_metric.lane[lane].v    <= vals_s5[lane];
     end
   end
 

@@ -69,10 +69,13 @@ package mub_acq_pkg;
     half_t   h2b;
   } pair_vals_s;
 
-  // Detection stream, one lane
+  // Detection stream, one lane. high and big mark a metric over 4 and over
+  // 32 times the detection threshold.
   typedef struct packed {
     logic [WIN_W-1:0] m;
     logic             det;
+    logic             high;
+    logic             big;
     pair_vals_s       v;
   } metric_lane_s;
 

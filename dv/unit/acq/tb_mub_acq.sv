@@ -435,16 +435,29 @@ module tb_mub_acq;
   int     arm_after_peak;
   real    echo_delay;
   real    echo_amp;
+  longint check_after_cycle;
+  bit     track_checked;
+  bit     lenient;
+  int     track_bad;
+  int     track_late;
+  int     longest_bad_track;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (evt.acquired) begin
         acquired_count++;
         last_acq_cycle = cycle;
+        track_checked  = (cycle >= check_after_cycle);
+        track_bad      = 0;
+        track_late     = 0;
         $display("%0d: acquired", cycle);
       end
       if (evt.sfd_timeout) begin
         timeout_count++;
+        // Pairs that a track off the path kept on the frame under test
+        if (track_bad > 0 && track_late > longest_bad_track) begin
+          longest_bad_track = track_late;
+        end
         $display("%0d: sfd time-out", cycle);
       end
       if (tl.abort) begin
@@ -454,7 +467,7 @@ module tb_mub_acq;
         release_count++;
         $display("%0d: released", cycle);
       end
-      if (tl.pair && frame_under_test >= 0) begin
+      if (tl.pair && frame_under_test >= 0 && track_checked) begin
         real exp_pos;
         real got_pos;
         int  k;
@@ -474,10 +487,18 @@ module tb_mub_acq;
         if (fabs(got_pos - exp_pos) > fabs(worst_peak_err)) begin
           worst_peak_err = got_pos - exp_pos;
         end
-        if (fabs(got_pos - exp_pos) > real'(PEAK_TOL_64) / 64.0) begin
+        // A lenient test lets a track off the path, or ahead of the frame, run
+        // until it ends
+        if (k >= 0) begin
+          track_late++;
+        end
+        if (fabs(got_pos - exp_pos) > real'(PEAK_TOL_64) / 64.0 || (lenient && k < 0)) begin
           peak_errors++;
-          fail($sformatf(
-               "pair %0d (k=%0d): peak %0.3f expected %0.3f", tl.pair_num, k, got_pos, exp_pos));
+          track_bad++;
+          if (!lenient) begin
+            fail($sformatf(
+                 "pair %0d (k=%0d): peak %0.3f expected %0.3f", tl.pair_num, k, got_pos, exp_pos));
+          end
         end
         if (tl.est_start) begin
           est_pair = tl.pair_num;
@@ -488,7 +509,7 @@ module tb_mub_acq;
               corr.idx,
               tl.peak_idx
               ));
-        if (tl.sign_valid) begin
+        if (tl.sign_valid && track_bad == 0) begin
           bit exp_neg;
           bit exp_b_neg;
           exp_neg   = (k >= frames[frame_under_test].n_rep)
@@ -511,6 +532,10 @@ module tb_mub_acq;
       end
       if (tl.sfd) begin
         sfd_count++;
+        if (frame_under_test >= 0) begin
+          check(track_checked && track_bad == 0, $sformatf(
+                "SFD on a track with %0d pairs off the path", track_bad));
+        end
         last_sfd_idx = tl.sfd_idx;
         last_sfd_pos = real'(tl.sfd_idx) + real'(tl.peak_frac) / 64.0;
         last_freq_hz = real'(tl.freq) * SAMPLE_RATE / 4294967296.0;
@@ -580,6 +605,22 @@ module tb_mub_acq;
     first_pair_k   = -1;
     worst_peak_err = 0.0;
   endtask
+
+  // One key of a recorded frame's frame.txt, -1 when missing
+  function automatic int frame_key(string dir, string key);
+    int    file;
+    int    result;
+    string text;
+    result = -1;
+    file   = $fopen({dir, "/frame.txt"}, "r");
+    if (file == 0) return -1;
+    while ($fgets(text, file) != 0) begin
+      int value;
+      if ($sscanf(text, {key, "=%d"}, value) == 1) result = value;
+    end
+    $fclose(file);
+    return result;
+  endfunction
 
   // Single frame: acquisition, pair timeline, offset and SFD
   task automatic run_frame(real delay, real freq_hz, real amp, int n_rep, int blank_pair,
@@ -694,6 +735,12 @@ module tb_mub_acq;
     arm_after_peak     = -1;
     echo_delay         = 0.0;
     echo_amp           = 0.0;
+    check_after_cycle  = 0;
+    track_checked      = 1'b1;
+    lenient            = 1'b0;
+    track_bad          = 0;
+    track_late         = 0;
+    longest_bad_track  = 0;
     first_pair_k       = -1;
     worst_peak_err     = 0.0;
     sign_errors        = 0;
@@ -943,6 +990,160 @@ module tb_mub_acq;
           check(est_pair == 4, $sformatf("est_start on pair %0d", est_pair));
         end
         check(acquired_count == 2, $sformatf("%0d acquisitions", acquired_count));
+        frames[weak_frame].active   = 1'b0;
+        frames[strong_frame].active = 1'b0;
+      end
+
+      // Continuous listening after a header error. A recorded rate-0 frame is
+      // acquired and its header stopped, so the search restarts while the
+      // payload section is on air. A second frame follows the first one's
+      // last sample after each gap. Every track on the payload must end, and
+      // the second frame must be found with its SFD.
+      "hdr_gap": begin
+        int  vec_count;
+        int  gaps[$];
+        int  noise_milli;
+        real amp;
+        real freq_hz;
+        max_cycles = 4000000;
+        lenient    = 1'b1;
+        if (!$value$plusargs("vec_count=%d", vec_count)) fail("+vec_count=N not given");
+        if (!$value$plusargs("noise_milli=%d", noise_milli)) noise_milli = 1000;
+        noise_sigma = real'(noise_milli) / 1000.0;
+        amp         = 7.95;
+        freq_hz     = 150.0e3;
+        gaps        = '{300, PAIR_SAMPLES / LANES, 2 * PAIR_SAMPLES / LANES, 4 * PAIR_SAMPLES / LANES};
+        for (int vec = 0; vec < vec_count; vec++) begin
+          string  dir;
+          int     sfd_offset;
+          int     mhr_len;
+          int     payload_len;
+          int     n_rep;
+          int     hdr_blocks;
+          void'($value$plusargs($sformatf("vec%0d=%%s", vec), dir));
+          sfd_offset  = frame_key(dir, "sfd_offset");
+          mhr_len     = frame_key(dir, "mhr_len");
+          payload_len = frame_key(dir, "payload_len");
+          n_rep       = frame_key(dir, "n_rep");
+          check(sfd_offset > 0 && mhr_len >= 0 && n_rep >= 16, $sformatf(
+                "frame.txt of %s incomplete", dir));
+          hdr_blocks = 1 + (8 * mhr_len + 16 + 23) / 24;
+          foreach (gaps[g]) begin
+            int     first;
+            int     second;
+            int     length;
+            int     timeouts_before;
+            longint start;
+            longint stop_idx;
+            longint second_start;
+            real    ppm;
+            clear_frame_record();
+            timeout_count     = 0;
+            frame_under_test  = -1;
+            check_after_cycle = 0;
+            cfg.n_rep         = 8'(n_rep);
+            start             = start_after(1200);
+            first             = num_frames;
+            add_recorded_frame(start, freq_hz, amp, dir, 0);
+            length = frames[first].chips.size();
+            ppm    = frames[first].ppm;
+
+            // Second frame after the gap, on a fractional delay of its own
+            second_start = start + longint'($ceil(real'(length) / (1.0 + ppm)))
+                         + longint'(gaps[g] * LANES);
+            second = num_frames;
+            add_frame(second_start, real'($urandom_range(0, 63)) / 64.0, freq_hz, amp, 16, -1);
+            $display("payload %0d octets, gap %0d clocks: first frame %0d to %0d, second at %0d",
+                     payload_len, gaps[g], start, start + length, second_start);
+
+            wait_event(sfd_count, 1, (n_rep + SFD_PAIRS + 4) * 700 + 2000, "SFD of the first frame");
+            check(fabs(last_sfd_pos - (real'(start) + real'(sfd_offset) / (1.0 + ppm))) <= 0.75,
+                  $sformatf("first frame SFD at %0.3f", last_sfd_pos));
+
+            // Header error reported up to one block after the header section
+            stop_idx = start + longint'(real'(sfd_offset + hdr_blocks * 4096
+                                              + $urandom_range(0, 4096)) / (1.0 + ppm));
+            while (longint'(smp.idx) < stop_idx) @(posedge clk);
+            @(negedge clk);
+            rxhdr.stop = 1'b1;
+            @(negedge clk);
+            rxhdr.stop = 1'b0;
+            wait_clocks(2);
+            check(release_count == 1, $sformatf("%0d releases after the header stop",
+                                                release_count));
+            check(!fectl.hold_dc && !fectl.hold_agc, "holds kept after the header stop");
+
+            // Tracks confirmed from the second frame's start on are checked against it
+            while (now_idx() < second_start) @(posedge clk);
+            frame_under_test  = second;
+            check_after_cycle = cycle;
+            timeouts_before   = timeout_count;
+            longest_bad_track = 0;
+            first_pair_k      = -1;
+            wait_event(sfd_count, 2, (16 + SFD_PAIRS + 4) * 700 + 2000, "SFD of the second frame");
+            if (sfd_count >= 2) begin
+              check(fabs(last_sfd_pos - expected_sfd(second)) <= 0.75, $sformatf(
+                    "second frame sfd_idx with fraction %0.3f, expected %0.3f", last_sfd_pos,
+                    expected_sfd(second)));
+              check(fabs(last_freq_hz - freq_hz) <= FREQ_TOL_HZ, $sformatf(
+                    "second frame carrier offset %0.1f Hz", last_freq_hz));
+              check(est_pair == 4, $sformatf("second frame est_start on pair %0d", est_pair));
+            end
+            check(sfd_count == 2, $sformatf("%0d SFDs", sfd_count));
+            check(acquired_count == timeout_count + 2, $sformatf(
+                  "%0d acquisitions, %0d ended by a time-out", acquired_count, timeout_count));
+            check(longest_bad_track <= CAPTURE_PAIRS, $sformatf(
+                  "a track off the second frame's path lasted %0d of its pairs", longest_bad_track));
+            $display("payload %0d octets, gap %0d clocks: %0d false tracks, %0d ended after the second frame started, second frame tracked from k=%0d",
+                     payload_len, gaps[g], acquired_count - 2, timeout_count - timeouts_before,
+                     first_pair_k);
+
+            @(negedge clk);
+            rxhdr.end_idx = SIDX_W'(last_sfd_idx + 600);
+            rxhdr.valid   = 1'b1;
+            @(negedge clk);
+            rxhdr.valid = 1'b0;
+            wait_event(release_count, 2, 1200, "release of the second frame");
+            frame_under_test = -1;
+            frames[first].active  = 1'b0;
+            frames[second].active = 1'b0;
+            wait_clocks(1500);
+          end
+        end
+      end
+
+      // As capture, with the strong frame's a peak on the tracked peak itself,
+      // the case of a track on a data section that a preamble follows
+      "capture_aligned": begin
+        longint start;
+        int     weak_frame;
+        int     strong_frame;
+        int     shift;
+        max_cycles  = 200000;
+        noise_sigma = 2.0;
+        lenient     = 1'b1;
+        if (!$value$plusargs("shift=%d", shift)) shift = 0;
+        start = start_after(1200);
+        weak_frame = num_frames;
+        add_frame(start, 0.3, 50.0e3, 0.5, 32, -1);
+        wait_event(acquired_count, 1, 6 * PAIR_SAMPLES / LANES, "acquisition of the weak frame");
+        strong_frame = num_frames;
+        add_frame(start + 6 * PAIR_SAMPLES + shift, 0.3, 50.0e3, 5.0, 16, -1);
+        frame_under_test  = strong_frame;
+        check_after_cycle = cycle;
+        wait_event(sfd_count, 1, 30 * PAIR_SAMPLES / LANES, "SFD of the strong frame");
+        if (sfd_count >= 1) begin
+          check(fabs(last_sfd_pos - expected_sfd(strong_frame)) <= 0.75, $sformatf(
+                "sfd_idx with fraction %0.3f, expected %0.3f", last_sfd_pos,
+                expected_sfd(strong_frame)));
+          check(est_pair == 4, $sformatf("est_start on pair %0d", est_pair));
+        end
+        check(acquired_count == 2 && timeout_count == 1, $sformatf(
+              "%0d acquisitions, %0d time-outs", acquired_count, timeout_count));
+        check(longest_bad_track <= CAPTURE_PAIRS, $sformatf(
+              "the weak track lasted %0d pairs of the strong frame", longest_bad_track));
+        $display("capture_aligned: %0d acquisitions, %0d time-outs, strong frame tracked from k=%0d",
+                 acquired_count, timeout_count, first_pair_k);
         frames[weak_frame].active   = 1'b0;
         frames[strong_frame].active = 1'b0;
       end
