@@ -7,9 +7,9 @@ mub_rake RAKE receiver
 
 The RAKE delays the derotated sample stream by 2,048 samples, despreads the
 MCIDS blocks of the header and payload in 16 fingers at the delays of the
-channel estimate's strongest taps, combines the fingers' blocks with the
-conjugate taps, corrects the phase from the pilots and hands 12 symbols
-per block to the back end. The pilot loop's frequency also closes the
+channel estimate's strongest taps, combines the fingers' blocks with
+weights that follow the path between the taps, corrects the phase from the
+pilots and hands 12 symbols per block to the back end. The pilot loop's frequency also closes the
 sampling-drift loop. The unit is built from the leaf modules given in the
 following table.
 
@@ -18,10 +18,11 @@ Module                 Function
 =====================  ==========================================================
 mub_rake_store         2,048-sample delay of the stream in mub_ram_1r1w
 mub_rake_finger        chip timing, despreading and hold of one finger
-mub_rake_mrc           finger scheduler, two complex multipliers, three-block
-                       combining buffer
+mub_rake_mrc           finger scheduler, weight interpolation, two complex
+                       multipliers, three-block combining buffer
 mub_rake_track         pilot phase loop, amplitude, drift accumulator, slip
-                       schedule, phase correction and symbol output
+                       schedule, path offset per block, phase correction and
+                       symbol output
 mub_rake_center        mean position of the path over the channel estimate
 mub_rake_cordic        iterative CORDIC, vectoring and rotation
 mub_rake_pkg           widths, loop constants and private types
@@ -77,9 +78,10 @@ so that the fingers stay on the sample grid of the estimate. Each bin of
 the estimate is the sum of its pairs, and the path moves while they are
 taken, so the taps describe the path at its mean position over those
 pairs, their centre. The unit therefore takes the motion from the centre
-to the SFD pair and on to 768 samples into the header, rounds it to whole
-samples, which move the reference, and starts the drift accumulator at
-the remainder (section 6). For a path on a whole sample the tracked
+to the SFD pair, on over the 1,026 samples from the SFD pair's C_a peak to
+the header and 768 samples into it, rounds it to whole samples, which move
+the reference, and starts the drift accumulator at the remainder, kept to
+2^-30 sample (section 6). For a path on a whole sample the tracked
 position hovers at the boundary and its floor can flip between the
 estimate and the SFD, and this rounding also takes such a flip out.
 Without it a frame loses the signal of one of the two plateau fingers,
@@ -106,8 +108,9 @@ the SFD, per pair:
 where the estimate holds pairs 0 to cnt - 1. The mean of S_n is found by
 a 20-step restoring division when the estimate ends, and a 16 x 16
 multiply, its rounding and two subtractions follow tl.sfd, six clocks in
-all. With no
-estimate pair the centre is zero.
+all. With no estimate pair the centre is zero. The estimate sends no
+finger when only its open group was taken, and the centre then places the
+single finger of section 7.
 
 3.2 Arming
 ----------
@@ -150,12 +153,46 @@ goes first. Each finger asks once a block (170 2/3 clocks), so no finger
 waits more than 120 clocks, and the hold register is read before the next
 block's row 15 rewrites it (assertion a_no_overrun).
 
-Each product is the conjugate tap times the symbol, rounded by 2^-8 to 22
-bits per rail, and it is added into slot n mod 3 of the combining buffer
-(26 bits per rail). A slot is released to tracking once every finger in use
-has added block n, and cleared when tracking takes it. Three slots cover
-the spread of finger delays (up to 1,023 samples, two blocks) with the
+Each product is the conjugate weight of section 4.1 times the symbol,
+rounded by 2^-8 to 22 bits per rail, and it is added into slot n mod 3 of
+the combining buffer (26 bits per rail). The slot also sums the weights'
+energy, the squared magnitude of each finger's weight, for the amplitude
+(section 5.2). A slot is released to tracking once every finger in use has
+added block n, and cleared when tracking takes it. Three slots cover the
+spread of finger delays (up to 1,023 samples, two blocks) with the
 scheduler's wait.
+
+4.1 Weights
+-----------
+
+Under drift the path moves off the position at which the estimate measured
+its taps, by the offset d of section 6 (up to about half a sample either
+way between slips). A finger at bin b then samples the channel at b - d,
+between its own tap h_b and the tap of the bin on the side the path has
+moved to, h_(b-1) for a positive d and h_(b+1) for a negative one. Each
+block is therefore combined with the weight
+
+.. code-block:: text
+
+   w_b = h_b + |d| (n_b - h_b)
+
+where n_b is that neighbour's tap. Where the neighbouring bin holds no
+finger but the other side's does, the finger is at the edge of a group of
+adjacent fingers, and n_b is -h_b, so that its weight falls to zero at half
+a sample. A finger with no neighbour on either side keeps h_b.
+
+The differences n_b - h_b for both sides are found once per frame, in the
+clock after the run copy is loaded, by comparing the 16 bins, and held in
+18 bits per rail. Each finger takes the offset of its block from a table
+of four blocks that tracking keeps (section 6) when the block's last chip
+is added, and hands it to the combiner with the held symbols. The weight
+is formed in two pipeline stages ahead of the multipliers (a 9 x 18
+multiply by ``|d|`` in 2^-8 sample, then the rounded sum, saturated to 16
+bits). dv/unit/rake/rake_weights.py compares this rule with fixed weights
+over a slip cycle on the unit test's three-path channel. Fixed weights step
+the combined gain by about 2 % at each slip and lose 0.24 dB of combining
+gain on average (0.80 dB at worst) against all the channel's energy, where
+the interpolated weights leave no step and lose 0.03 dB (0.06 dB).
 
 5 Pilot tracking
 ================
@@ -184,11 +221,31 @@ and sine from a second CORDIC pass (2^14 scale).
 5.2 Amplitude
 -------------
 
-sym.amp is the mean pilot magnitude m, a quarter of the magnitude of P, at
-the scale of the symbols. It is smoothed over blocks as amp + (m - amp) / 4
-and taken from the first block alone at the frame's start. A symbol of DAC
-value 10, the pilot amplitude, therefore comes out with magnitude amp, and
-the back end scales its soft decisions by amp / 10.
+sym.amp is the combined gain at the scale of the symbols, so a symbol of
+DAC value 10, the pilot amplitude, comes out with magnitude amp, and the
+back end scales its soft decisions by amp / 10. The gain moves with the
+weights as the path moves between slips, by about 10 % over a slip cycle
+on the unit test's three-path channel. For a band-limited pulse it stays in
+proportion to the square root of the weights' energy E of section 4 to
+within about 1.5 % (dv/unit/rake/rake_weights.py), because the weights then
+track the sampled channel to first order.
+The unit therefore forms the amplitude as
+
+.. code-block:: text
+
+   amp = k g,   g = sqrt(E / 2^(2 L))
+
+where L is the position of the leading one of the first block's root, so
+that g lies between 1 and 2 on the first block and follows every later
+block's weights at once. The ratio k is smoothed over blocks from the mean
+pilot magnitude m, a quarter of the magnitude of P, as k + (m - k g) u,
+with u a quarter, or 3/16 when the first block's g is 1.5 or more, so that
+the loop gain u g stays between 1/4 and 3/8. The first block's amplitude
+is m itself, and its k is solved by twelve steps of k + (m - k g) / 2 in
+place of a divide. The root is a restoring square root of the 36-bit
+energy, one bit a clock, while the pilots are measured. A first block with
+no weight energy leaves g at one, which makes the loop the plain
+smoothing of m.
 
 5.3 Scaling
 -----------
@@ -225,6 +282,13 @@ repeat downward). The slip then lands at a block start between 512 and
 which the path is half a sample off its taps. The accumulator drops by one
 sample when the tracked path enters the block before the slipped one.
 
+At the start of block k the accumulator holds the offset d at the middle
+of block k + 1. That value, after any slip applied there, is rounded to
+2^-8 sample, held within one sample, and written into a table of four
+blocks indexed by the two-bit block number, which the weights of section
+4.1 read. Blocks 0 and 1 take the starting value, less 512 times the rate
+for block 0.
+
 The slip goes to the fingers as a direction and a two-bit block number.
 Each finger keeps it and applies it at the start of that block of its own
 path. Fingers lie from 256 samples ahead of the tracked path to 767 behind
@@ -234,6 +298,48 @@ started keeps the slip as well. The next slip can come only after the
 previous one has reached the tracked path, and slips are more than three
 blocks apart below about 600 ppm, so one slip at a time is kept
 (assertions a_slip_applied and a_one_pending).
+
+6.1 Gain at a slip
+------------------
+
+At a slip every finger steps one sample. After a skip the finger at bin b
+samples the point that the finger at bin b + 1 sampled in the block
+before, moved on by the path's motion over one block, 512 r samples for a
+rate r. The slip rule places it where the middle of a block first passes
+half a sample, so the block before it has d between 1/2 - 512 ``|r|`` and 1/2,
+and the slipped block d + 512 r - 1. Within a group of adjacent fingers
+the weight of that point is (1 - d) h_(b+1) + d h_b before and
+(d + 512 r) h_b + (1 - d - 512 r) h_(b+1) after, which differ by 512 r
+(h_b - h_(b+1)), exactly the change that one block of motion makes without
+a slip. Only the point that leaves the group at one edge and the point
+that enters it at the other are not shared, and both carry edge weights
+(1 - 2 ``|d|``) h, at most 1,024 ``|r| |h|`` in magnitude. A repeat is the mirror
+case.
+
+The rounding of d to 2^-8 sample and the accumulator's three-sample steps
+are covered by a margin of 2^-7 sample, so d on both sides of a slip lies
+within 512 ``|r|`` + 2^-7 of half a sample (assertion a_slip_at_half) and the
+edge weights within (1,024 ``|r|`` + 2^-6) ``|h|``. A slip may therefore change the
+combined gain, beyond the path's motion over one block, by at most
+
+.. code-block:: text
+
+   (1,024 |r| + 2^-6) E
+
+where E is the share of the pilot sum that the edge fingers carry (the sum
+over them of ``|h|`` times the magnitude of their pilot sum, over the combined
+pilot sum's magnitude). At 40 ppm between the devices this is 0.057 E,
+0.4 to 0.7 % at the slips of the unit test's three-path channel, where E
+is 0.07 to 0.12.
+
+Apart from the slip, the weights follow the path to within half a step of
+tl.peak_frac (2^-7 sample) and of the table (2^-9 sample), so the combined
+gain lies within (2^-7 + 2^-9) M of that of exact weights, where M is the
+share of the pilot sum moved by the weights per sample of offset (the sum
+of ``|n_b - h_b|`` times each finger's pilot magnitude over the combined
+pilot sum's magnitude), plus under 0.1 % from the rounding of the weights,
+products and output. A finger with no neighbour is not covered and steps
+as before.
 
 7 Frame control
 ===============
@@ -269,8 +375,9 @@ in which an abort or stop is sampled.
 
 Each released block gives 12 symbols in position order (1, 2, 3, 5, ...,
 15), one per clock on 12 consecutive clocks, with sym.first on the first.
-The first is output 44 clocks after the block is released. A block is
-released between 14 and 134 clocks after the last chip of its latest
+The first is output 44 clocks after the block is released, 54 for the
+frame's first block, which solves its amplitude ratio. A block is
+released between 16 and 136 clocks after the last chip of its latest
 finger leaves the store, as the scheduler's queue allows. The first symbols of a frame
 therefore appear about 2,048 + 512 samples after the header's first sample
 on the latest path, plus that pipeline.
@@ -282,11 +389,17 @@ Quantity               Bits      Scale
 =====================  ========  ===========================================
 Finger sum, per rail   13        sum of 16 front-end samples
 Tap                    16        strongest near 2^14
+Neighbour step         18        n_b - h_b
+Offset per block       10        2^-8 sample, within one sample
+Weight                 16        interpolated tap
 Weighted symbol        22        product / 2^8
+Weight energy          36        sum of the squared weight magnitudes
 Combined symbol        26        sum over 16 fingers
 CORDIC datapath        30        combined pilot sum and gain
 Phase, frequency       16, 24    2^-16 cycle, 2^-24 cycle per block
 Drift rate, acc.       26, 32    2^-30 sample per sample, slip at 1/2
+Amplitude root, gain   18, 17    root of the energy, g in 2^-14
+Amplitude ratio        24        k in 2^-6 of the output scale
 Estimate centre        8         1/64 sample
 Output symbol, amp     16        combined / 2^13
 =====================  ========  ===========================================
@@ -315,6 +428,32 @@ measure over its eight pairs, with the estimate's bin steps. The tracked
 position it sends starts 0.2 sample late and settles over the eight
 pairs, as the acquisition loop does. The late_finger cases send no pairs
 and take the taps at one position, a given motion before the SFD pair.
+
+The cases slip_gain and slip_gain_repeat use a third channel, the held DAC
+samples through a Gaussian low-pass of -3 dB at 250 MHz, with three paths
+of 0, -3 and -6 dB at 0, 3 and 8 samples. Their taps are those of all paths
+at the SFD pair's tracked position, summed per bin, and the fingers are
+the 16 strongest bins above 2 % of the peak, as the estimate gives them, so
+the weights form one group with edges and no finger stands alone. Every
+block of these cases is compared with a combining model written in the
+testbench from sections 4.1 and 6.1. The model takes the path's offset
+at each block's middle from the channel's drift, slips wherever it passes
+half a sample, forms the weights of section 4.1 and despreads each finger
+from the same quantized samples that the DUT receives. The following are
+checked on every block:
+
+- the DUT's combined gain (the least-squares gain of its 12 data symbols
+  against those sent) lies within (2^-7 + 2^-9) M + 0.1 % of the model's,
+  the bound of section 6.1;
+- at each slip the model's own gain on the grids before and after the slip
+  differs by at most (1,024 ``|r|`` + 2^-6) E, and the DUT slips as often as
+  the model;
+- sym.amp lies within 4 % of ten times the DUT's gain (the first block
+  takes its own pilots, which the paths' interference moves by up to about
+  3 %), and the amplitude's lag behind the gain, fitted over the frame from
+  the gain's slope over eight blocks, is under one block;
+- the symbol error lies within 0.1 rms and 0.5 peak of the model's own
+  error against the symbols sent, which is the paths' interference.
 
 Its cases are given in the following table. Every case also checks the
 output contract (first on the first of 12, exactly 12 per block, the block
@@ -357,16 +496,24 @@ slip_center         band-limited channel, one path, -40 ppm, 120 blocks, eight
                     repeats, with limits tight enough that a step of the
                     combined gain at a slip fails
 late_finger         band-limited channel, paths at 0 and +700 samples (gain
-                    0.1), -40 ppm, path 31/64 sample past its taps at the SFD
-                    pair, so that a repeat is due before the late finger starts
-late_finger_wait    as late_finger with the path 30/64 sample past its taps,
-                    so that the first repeat is scheduled while the late finger
-                    still waits for its first chip
+                    0.1), -40 ppm, path 28/64 sample past its taps at the SFD
+                    pair and so 33/64 at 768 samples into the header, where
+                    the accumulator starts
+late_finger_wait    as late_finger with the path 27/64 sample past its taps
+                    (32/64 into the header), so that the first repeat is
+                    scheduled while the late finger still waits for its first
+                    chip
 short_estimate      band-limited channel, one path, +40 ppm, the SFD at pair 5
                     of an N_cir of 100 (two folded groups count) with the
                     tracked position settling from 0.5 sample early, so that
                     the estimate steps its bins, then a frame with the SFD at
-                    pair 2 (the open group counts)
+                    pair 2 (the open group counts for the centre, and the
+                    case still sends its taps as fingers)
+slip_gain           Gaussian channel, three paths, 0.3 sample past the grid,
+                    +40 ppm, 240 blocks, at least four skips, every block
+                    against the combining model
+slip_gain_repeat    as slip_gain, 0.7 sample past the grid, -40 ppm, at least
+                    four repeats
 ==================  ===========================================================
 
 The error limits are given in the following table, in DAC steps. They lie
@@ -386,34 +533,47 @@ Path at +600 samples, 80 ppm       1.19, 3.6     1.6          5.0
 Band-limited, one path, 40 ppm     not computed  0.3          1.2
 Band-limited, short estimate       not computed  0.8          1.8
 Band-limited, path at +700         not computed  1.3          5.0
+Gaussian, three paths, 40 ppm      model         model + 0.1  model + 0.5
 =================================  ============  ===========  ===========
 
 rake_floor.py models held chips only, so it gives no floor for the
-band-limited channel. The limits of slip_center and short_estimate lie
-about half above the worst errors of the design in the table below, and
-those of the late_finger cases about a fifth above. The late_finger cases rest on the
+band-limited channel. For the Gaussian channel the floor is the combining
+model's own error in the same run. The limit of short_estimate lies about
+half above the worst error of the design in the table below, those of the
+late_finger cases about a third above, and that of slip_center only 4 %
+above (section 10). The late_finger cases rest on the
 finger check, and their symbol limits only bound the interference between
 the two paths.
 
 The tests are listed in dv/tests/unit_rake.yaml and run with
-``make test-sim TESTS=unit_rake``. All 32 runs passed in the simulator.
-They are the 14 cases with one to three seeds, and the multipath case
+``make test-sim TESTS=unit_rake``. All 36 runs passed in the simulator.
+They are the 16 cases with one to three seeds, and the multipath case
 from a random initial state of every flop and RAM bit of mub_rake (seeds 4
-and 5). The 14 cases also passed in Verilator 5.052 with assertions on,
-for seeds 1 and 2. The worst errors of the simulator runs are given in the
-following table, in DAC steps.
+and 5). The first seed of every case also passed in Verilator 5.052 with
+assertions on, in the coverage build (dv/coverage/run_coverage.py with
+the list unit_rake alone). The worst errors of the simulator runs are given
+in the following table, in DAC steps.
 
 =================================  ========  ========
 Channel                            rms       peak
 =================================  ========  ========
-One path                           0.22      0.47
+One path                           0.22      0.48
 Three paths, no drift              0.61      1.67
-Three paths, 100 ppm               0.67      3.14
-Path at +600 samples, 80 ppm       1.14      3.03
-Band-limited, one path, 40 ppm     0.20      0.77
-Band-limited, short estimate       0.53      1.15
-Band-limited, path at +700         1.08      4.27
+Three paths, 100 ppm               0.67      3.12
+Path at +600 samples, 80 ppm       1.14      3.02
+Band-limited, one path, 40 ppm     0.29      0.77
+Band-limited, short estimate       0.33      0.79
+Band-limited, path at +700         0.89      3.04
+Gaussian, three paths, 40 ppm      0.39      1.34
 =================================  ========  ========
+
+In slip_gain and slip_gain_repeat (seeds 1 and 2) the model's own error
+was 0.35 to 0.36 rms and 1.24 to 1.32 peak, and each frame slipped five
+times, as the model did. The DUT's gain stayed within 0.27 % of the
+model's on every block, the model's gain stepped by at most 0.06 % at a
+slip against bounds of 0.40 to 0.68 %, sym.amp stayed within 3.0 % of the
+gain (the largest on the first blocks), and the fitted lag of the
+amplitude was 0.10 to 0.22 blocks.
 
 The cases slip_center and late_finger fail on the earlier design, which
 applied every slip in one clock to the started fingers and started the
@@ -441,14 +601,25 @@ payload bit error on seed 2).
 
 The following faults were each applied by hand to a copy of the RTL in the
 build folder and caught by the case named. They are deliberate test faults,
-not part of the design, and they are not rerun by CI. The first four were
-applied to the present design and testbench. The others, except the last
-two, were applied before the finger lag of section 3.1 changed, and none
-of them has been repeated since the slips moved to block starts.
+not part of the design, and they are not rerun by CI. The first six were
+applied to the present design and testbench, with slip_gain seed 1. The
+next four were applied to the design before the weights were
+interpolated. The others, except the last two, were applied before the
+finger lag of section 3.1 changed, and none of the older ones has been
+repeated since.
 
 ============================================  ================
 Fault                                         Caught by
 ============================================  ================
+weights left at the taps                      slip_gain (gain)
+plain smoothing of the amplitude (g at one)   slip_gain (lag
+                                              2.99 blocks)
+edge weight held toward an early bin with     slip_gain (gain)
+no finger
+accumulator lead over 768 samples only        slip_gain (gain)
+slip scheduled at a quarter sample            a_slip_at_half
+offset table written before the slip is       slip_gain (gain)
+taken off
 estimate centre held at zero                  slip_center
 slip dropped by a finger that still waits     late_finger_wait
 slip applied at the next chip, not at the     single,
@@ -481,18 +652,31 @@ SFD reference left at the floor of the peak   frac_flip
 - With all fingers late the frame emits no symbol until an abort or stop
   (assertion a_used_fingers). An estimate with no finger in use is
   replaced by the single finger of section 7.
-- A finger samples its own lag with no interpolation, so under drift the
-  path moves up to half a sample off the taps' centre before each slip.
-  The slip comes when the combined gain on both sample grids is equal
-  only if the tap profile is symmetric about its centre. For taps taken at
-  one position about 0.2 sample off a sample (late_finger) the combined
-  gain works out to step by about 8 % at a slip, which the amplitude
-  smoothing follows over about four blocks, so the blocks after a slip
-  still despread somewhat worse than the rest.
-- The amplitude is smoothed over blocks, so it lags a combined gain that
-  changes as the path moves across the taps. With the sharper taps of a
-  short estimate this left 0.53 DAC steps rms at 40 ppm (short_estimate),
-  against 0.20 with eight pairs (slip_center).
+- A finger with no neighbouring finger keeps its tap, so where such a
+  finger's path is not symmetric about the tap the gain still steps at a
+  slip by that finger's share. The bound of section 6.1 does not cover it.
+- The edge fingers of a group fall to zero weight at half a sample. Where
+  an edge finger holds a large tap, as in a group of two equal taps from
+  held chips with no band-limiting, the combined gain halves over a slip
+  cycle and the combining loss averages 0.52 dB (1.76 dB at worst) against
+  0.39 dB (1.25 dB) for fixed taps (rake_weights.py --linear). The
+  estimate of a band-limited front end has weak edges, where the rule
+  loses 0.03 dB on average.
+- The amplitude follows the square root of the weights' energy. Where the
+  gain departs from it over a slip cycle, as for the linearly interpolated
+  channel of slip_center (15 % against 1.5 % for the Gaussian low-pass),
+  the remainder is followed by the smoothed ratio k with its lag of about
+  three blocks. In slip_center this left amplitude errors of up to 3 %
+  before and after each slip.
+- slip_center's worst error rose from 0.20 to 0.29 DAC steps rms with the
+  interpolated weights and the amplitude of section 5.2, 4 % under its
+  limit of 0.3, through the amplitude errors of the item above.
+- Some new lines are not reached by the unit tests: the saturation of the
+  interpolated weight and of the offset table at one sample, the clamps
+  of the amplitude ratio and output, the gain at one after a first block
+  with no weight energy, and the default arm of the amplitude sequencer.
+  The estimate's scaling (strongest tap near 2^14) and the slip rule keep
+  their inputs out of reach, but this has not been proved.
 - The centre assumes that the tracked position at the SFD pair has
   settled and that tl.drift is right. An error e in the drift moves the
   slips by e times the span from the estimate's centre to the SFD, about

@@ -752,7 +752,7 @@ module tb_rake;
     end
     model_slips = slips;
     if (verbose)
-      $display("%s block %0d: gain %.3f model %.3f (%+.4f, bound %.4f), amp %0d (%+.4f)", fr.name,
+      $display("%s block %0d: gain %.3f model %.3f (%.4f, bound %.4f), amp %0d (%.4f)", fr.name,
                b, gain_dut, gain_model, gain_err, gain_bound, block_syms[0].amp, amp_err);
   endfunction
 
