@@ -30,7 +30,7 @@ BER_JOBS         ?= 3
 
 # BER with A and B 20 ppm apart, both ways for QPSK
 BER_OFF_QPSK     ?= 7.5,8,8.5,9
-BER_OFF_16QAM    ?= 11.5,12,12.5,13
+BER_OFF_16QAM    ?= 11.5,12,12.5,13,13.5
 BER_OFF_RUNS     ?= 4
 BER_OFF_FRAMES   ?= 8
 
