@@ -1475,7 +1475,6 @@ package mub_tb_pkg;
   typedef struct {
     logic [31:0] word;
     bit          valid;
-    bit          group;
     int          peak_bin;
     int          pairs;
   } mub_tb_cir_info_t;
@@ -1494,7 +1493,7 @@ package mub_tb_pkg;
     localparam real K_SIGMA       = 6.0;
     localparam real PEAK_MARGIN   = 0.85;
     localparam real CLEAR_FACTOR  = 2.0;
-    localparam logic [31:0] INFO_FIELDS = 32'h037F_03FF;
+    localparam logic [31:0] INFO_FIELDS = 32'h017F_03FF;
 
     mub_tb_apb        apb;
     mub_tb_rng        rng;
@@ -1591,7 +1590,6 @@ package mub_tb_pkg;
       info.peak_bin = int'(word[CIR_PEAK_LSB+:10]);
       info.pairs    = int'(word[CIR_PAIRS_LSB+:7]);
       info.valid    = word[CIR_VALID];
-      info.group    = word[CIR_GROUP];
       if ((word & ~INFO_FIELDS) != 0)
         fail($sformatf("%s CIR_INFO %h: unlisted bits set", name, word));
     endtask
@@ -1781,7 +1779,6 @@ package mub_tb_pkg;
                        info.word));
         return;
       end
-      if (info.group) fail($sformatf("%s %s: GROUP set for a whole estimate", name, what));
       if (info.pairs == 0) fail($sformatf("%s %s: VALID with no pairs", name, what));
       if (pairs_expected >= 0 && info.pairs != pairs_expected)
         fail($sformatf("%s %s: CIR_INFO.PAIRS %0d, expected %0d", name, what, info.pairs,

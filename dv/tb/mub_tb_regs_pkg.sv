@@ -120,7 +120,6 @@ package mub_tb_regs_pkg;
   localparam int CIR_PEAK_LSB     = 0;
   localparam int CIR_PAIRS_LSB    = 16;
   localparam int CIR_VALID        = 24;
-  localparam int CIR_GROUP        = 25;
 
   // TX results
   localparam int TXR_SENT         = 0;

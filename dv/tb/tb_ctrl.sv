@@ -1882,7 +1882,7 @@ module tb_ctrl;
   // ===========================================================================
   // Channel estimate readout
   // ===========================================================================
-  localparam logic [31:0] CIR_SUMMARY = 32'h027F_03FF;
+  localparam logic [31:0] CIR_SUMMARY = 32'h007F_03FF;
 
   longint      poll_clock [$];
   logic [31:0] poll_word  [$];
@@ -2052,18 +2052,16 @@ module tb_ctrl;
     cir_valid_rules(1, previous, start, what);
   endtask
 
-  // Frames at N_cir 2, 8 and 64 read whole, then frames whose SFD stops
-  // the estimate after one or two pairs, so that only the group bank holds
-  // an estimate.
+  // Frames at N_cir 2, 8 and 64 read whole, then frames armed later each
+  // time until the SFD stops the estimate before its first group is folded,
+  // which leaves no estimate to read.
   task automatic test_cir_readout();
     frame_t           frame;
     mub_tb_rx_pkt     pkt;
     mub_tb_cir        estimate;
     mub_tb_cir_info_t info;
     longint           rx_acq, arm_offset;
-    int               n_cir_list[3], n_rep, tries_limit, group_hits;
-    real              peak, bound;
-    bit               ok;
+    int               n_cir_list[3], n_rep, tries_limit, empty_hits;
     n_cir_list  = '{2, 8, 64};
     arm_offset  = 7 * PAIR_CLOCKS;
     tries_limit = 8;
@@ -2089,10 +2087,10 @@ module tb_ctrl;
       if (n == 0) cir_rules_valid(1);
       settle_idle(1);
 
-      // late arming until the main bank stays empty
+      // late arming until no group is folded
       configure(0, 3, 2, 16, 8);
-      group_hits = 0;
-      for (int t = 0; t < tries_limit && group_hits == 0; t++) begin
+      empty_hits = 0;
+      for (int t = 0; t < tries_limit && empty_hits == 0; t++) begin
         string what;
         what = $sformatf("N_cir %0d, armed %0d clocks late", n_cir, arm_offset);
         late_armed_frame(arm_offset, what, pkt);
@@ -2102,46 +2100,29 @@ module tb_ctrl;
           arm_offset -= PAIR_CLOCKS / 2;
         end else if (!pkt.flags()[FLAG_SHORT_EST]) begin
           note($sformatf("%s: whole estimate, flags %h", what, pkt.flags()));
-          if (!info.valid || info.group || info.pairs != n_cir)
+          if (!info.valid || info.pairs != n_cir)
             fail($sformatf("%s: CIR_INFO %h after an unshortened frame", what, info.word));
           arm_offset += n_cir * PAIR_CLOCKS;
-        end else if (!info.valid) begin
-          note($sformatf("%s: no pair accumulated, flags %h", what, pkt.flags()));
-          if (info.word[CIR_PAIRS_LSB+:7] == 0 && info.word != 0)
-            fail($sformatf("%s: CIR_INFO %h", what, info.word));
-          arm_offset -= PAIR_CLOCKS / 2;
-        end else if (!info.group) begin
-          note($sformatf("%s: main bank of %0d pairs, flags %h", what, info.pairs, pkt.flags()));
+        end else if (info.valid) begin
+          note($sformatf("%s: short estimate of %0d pairs, flags %h", what, info.pairs,
+                         pkt.flags()));
           if (info.pairs % 2 != 0 || info.pairs >= n_cir)
             fail($sformatf("%s: shortened estimate of %0d pairs", what, info.pairs));
           estimate.check_single_path(what, channel[1], info.pairs, 1'b1);
           arm_offset += info.pairs * PAIR_CLOCKS;
         end else begin
-          group_hits++;
-          note($sformatf("%s: group bank of %0d pairs, flags %h", what, info.pairs,
-                         pkt.flags()));
-          if (!(info.pairs inside {1, 2}))
-            fail($sformatf("%s: group bank estimate of %0d pairs", what, info.pairs));
+          empty_hits++;
+          note($sformatf("%s: no group folded, flags %h", what, pkt.flags()));
           if (!pkt.flags()[FLAG_TS_INVALID])
-            fail($sformatf("%s: empty main bank without TS_INVALID, flags %h", what,
+            fail($sformatf("%s: empty estimate without TS_INVALID, flags %h", what,
                            pkt.flags()));
-          estimate.read_estimate(info, 1'b1, ok);
-          if (!ok) fail($sformatf("%s: PSLVERR reading the group bank", what));
-          else begin
-            // The open group's a and b cross terms do not cancel, so only
-            // the path itself is checked here.
-            peak  = estimate.check_peak(what, info);
-            bound = estimate.total_bound(channel[1], info.pairs, peak);
-            if (peak < 2.0 * bound)
-              fail($sformatf("%s: group bank peak %.0f under twice the bound %.0f", what, peak,
-                             bound));
-            cover_hit($sformatf("cir_group_%0d", n_cir));
-          end
+          cir_re_refused(1, "after an estimate with no group folded");
+          cover_hit($sformatf("cir_empty_%0d", n_cir));
         end
         settle_idle(1);
       end
-      if (group_hits == 0)
-        fail($sformatf("no group bank estimate at N_cir %0d in %0d late-armed frames", n_cir,
+      if (empty_hits == 0)
+        fail($sformatf("no empty estimate at N_cir %0d in %0d late-armed frames", n_cir,
                        tries_limit));
     end
   endtask
