@@ -122,11 +122,11 @@ target-ber:
 target-ber-offset:
 	rm -rf $(TARGET_BUILD)/ber_offset
 	$(PYTHON) dv/scripts/target_runs.py ber --name target_ber_offset --runs $(BER_OFF_RUNS) \
-	  --frames $(BER_OFF_FRAMES) --len $(BER_LEN) --first-seed 8001 --offsets 20:-20 \
+	  --frames $(BER_OFF_FRAMES) --len $(BER_LEN) --first-seed 8001 --offsets=20:-20 \
 	  --points 'qpsk:$(BER_OFF_QPSK);16qam:$(BER_OFF_16QAM)' \
 	  --out $(TARGET_BUILD)/ber_offset/forward.yaml
 	$(PYTHON) dv/scripts/target_runs.py ber --name target_ber_offset --runs $(BER_OFF_RUNS) \
-	  --frames $(BER_OFF_FRAMES) --len $(BER_LEN) --first-seed 8501 --offsets -20:20 \
+	  --frames $(BER_OFF_FRAMES) --len $(BER_LEN) --first-seed 8501 --offsets=-20:20 \
 	  --points 'qpsk:$(BER_OFF_QPSK)' --out $(TARGET_BUILD)/ber_offset/reverse.yaml
 	$(PYTHON) dv/scripts/run_tests.py -j $(BER_JOBS) --timeout $(TARGET_TIMEOUT) \
 	  --lists $(TARGET_BUILD)/ber_offset/forward.yaml $(TARGET_BUILD)/ber_offset/reverse.yaml \
