@@ -281,6 +281,37 @@ top_rx_drop_header           RX TREADY held low until a whole and a cut      Int
 top_rx_drop_header_count     The same with nine short frames filling the     Interface specification 4 and    rx_drop_header_error,
                              packet queue instead of the words, then rate    5.9                              rx_good_after_drop
                              code 6 and a wrong HCS
+top_rx_hdr_gap               A rate-0 frame with a wrong HCS and its whole   Design review R4, acquisition    rx_error_hcs,
+                             payload section on air (payloads of 20 and 500  on a data section                rx_hdr_gap_clocks,
+                             octets) played into B in continuous mode, then                                   rx_hdr_gap_pairs
+                             a good frame after gaps of 900, 4,096 and
+                             8,192 samples. The failed frame gives one
+                             trailer flagged HCS_ERR with TUSER and no
+                             packet comes from its data section. RX_COUNTS
+                             shows two frames delivered and one header
+                             error. The good frame is acquired by its
+                             preamble pair 5 and delivered whole with its
+                             timestamp and the generation of a commit made
+                             after the header error. Its flags are those
+                             that its acquisition pair gives (SHORT_EST
+                             when it leaves N_cir pairs or fewer before the
+                             SFD)
+top_rx_hdr_gap_low           The same with DET_THRESHOLD at 3.0, so that B   Design review R4, acquisition    rx_error_hcs,
+                             opens many more tracks on the data section. A   on a data section                rx_hdr_gap_clocks,
+                             known issue (section 4)                                                          rx_hdr_gap_pairs,
+                                                                                                              rx_hdr_gap_track_at_preamble
+top_rx_short_est             B in single mode with N_cir 16, armed late      Design review, finding 3         rx_short_est_taken_4 to
+                             into a 24-pair preamble so that the SFD stops                                    rx_short_est_taken_7,
+                             the estimate after 7, 6, 5 and 4 pairs,                                          cir_sidelobe_check
+                             counted from the acquisition seen on o_irq.
+                             SHORT_EST, a main-bank estimate of the whole
+                             groups folded before the SFD (6, 4, 4 and 2
+                             pairs), read whole within the sidelobe bound,
+                             the payload and the timestamp
+top_rx_short_est_group       The same with 2 and 1 pairs taken, when no      Design review, finding 3 and E4  rx_short_est_taken_2,
+                             group is folded: SHORT_EST and TS_INVALID, the                                   rx_short_est_taken_1
+                             payload, CIR_INFO.VALID clear and a CIR_RE
+                             read refused
 top_commit_timed             A timed commit while idle applies at its time   Requirement 4, timed commit      commit_timed_idle,
                              (COMMIT interrupt within 6 clocks, never                                         commit_timed_in_frame
                              early), and one due in mid-frame waits for
@@ -306,8 +337,10 @@ analysis.
 The faults that the first runs of this list showed (frames after the
 first flagged SHORT_EST or lost, an SFD never found on one seed, and the
 RAM wrapper's address assertions firing from a random start) were fixed in
-acquisition and in the RAM enables, and every test of the list passes. At
-rate code 5 the payload can still fail its CRC-32 at low per-sample SNR,
+acquisition and in the RAM enables, and every test of the list passes
+but top_rx_hdr_gap_low, which is marked as a known issue in
+dv/tests/top.yaml (below).
+At rate code 5 the payload can still fail its CRC-32 at low per-sample SNR,
 which the DAC error floor of the air interface specification, section 11,
 and the channel's own inter-chip interference allow.
 
@@ -326,6 +359,36 @@ In top_rx_errors, B acquires once on the rest of the frame with a 20-octet
 MAC header, whose eight further header blocks are still on air after
 HDR_INVALID, and counts a false alarm. The interface specification allows
 this, and the next frame is received whole.
+
+In top_rx_hdr_gap at commit ef80fc3, B acquires 2 to 6 times on the data
+section of the 500-octet failed frame and up to once on that of the
+20-octet one, and every such track ends without an SFD (seeds 1 to 6). On
+seeds 3 and 5 a track is still open when the good frame arrives, and on
+seed 2 B confirms a candidate from the end of the data section on a
+sidelobe of the good frame's first pair. In each case B drops the track
+and acquires the good frame on its pair 3 or 4. From pair 4 the SFD stops
+the estimate after N_cir pairs, so the frame is delivered with SHORT_EST,
+as the estimate's stop table gives for that pair. Otherwise the good frame
+is acquired on its pair 1 and delivered with no flag.
+
+top_rx_short_est_group showed that the design read out the group bank for
+a frame whose SFD stops the estimate before its first fold, to the fingers
+and through CIR_RE, and that its bins exceeded the sidelobe bound by 8 to
+11 dB (section 6.6). An open group has no positive pair after it, so its a
+and b cross terms do not cancel, and the design review (finding 3) allows
+only whole groups. Since commit ac33ddc such an estimate is empty, and the
+test passes.
+
+The following test is marked as a known issue.
+
+* top_rx_hdr_gap_low sets DET_THRESHOLD to 3.0 times the noise mean. B
+  then opens 22 to 30 tracks on the 500-octet data section and finds an
+  SFD on it in each of the three sequences (5 false SFDs in 77 tracks at
+  commit ef80fc3), so B sends trailer-only packets flagged HDR_INVALID
+  from the failed frame's data section. The rake assertion a_small_motion
+  also fires on such a track. Acquisition's false-SFD rate on noise
+  (acquisition unit description, section 10) does not hold on a data
+  section. At the default threshold no false SFD was seen.
 
 Listen time-outs, turnaround, commits racing acquisition and SFD detection,
 aborts in every state and the reconfiguration target are run by the
@@ -375,8 +438,8 @@ ctrl_reconfig_short   ranging rounds with a random commit before every frame    
                       make target-reconfig
 ctrl_cir_readout      the estimate read whole at N_cir 2, 8 and 64 with N_rep   estimate readout,
                       at N_cir + 8, then frames with the receiver armed late    single-path
-                      so that an early SFD leaves only the group bank, and      estimate
-                      the register rules of the readout (section 6.4)
+                      so that an early SFD leaves no folded group, and the      estimate
+                      register rules of the readout (section 6.4)
 ====================  ========================================================  ====================
 
 The REARM state lasts one clock and cannot be reached from the register
@@ -467,7 +530,8 @@ takes about 10,000 clocks. The first estimate of every run is read whole
 from a random start bin (+cir_full=N raises the count). Later estimates
 are read over the 49 bins around the peak and at 48 random bins beyond
 them. Besides the sidelobe bound the checker requires that VALID is set,
-GROUP is clear and PAIRS equals the bank's N_cir, that every CIR_RE read
+that PAIRS equals the bank's N_cir (or the pairs of the whole groups of a
+short estimate), that no unlisted CIR_INFO bit is set, that every CIR_RE read
 completes within 8 wait states and every CIR_IM read with none, that the
 rails are sign-extended from 24 bits, that CIR_CTRL shows the bin after
 the last one read, that PEAK_BIN holds at least 0.85 of the largest
@@ -479,10 +543,13 @@ top_loopback_rates_single and top_rx_reset (tb_top, with +taps=1 and no
 profile), every frame delivered whole through deliver() in tb_ctrl, whose
 channel is always a single path, and targets_ts_short (tb_targets,
 profile single). The receive tests of dv/tb/tb_top_rx.svh call the same
-check. dv/integ/tb_integ.sv has its own copy of the check (task
-check_estimate), which reads frame 0 whole and later frames around the
-peak and at every sixteenth bin, with h_min = 1 because its channel
-interpolates linearly. The multipath and first-path tests do not run it.
+check, top_rx_short_est on short estimates of 2, 4 and 6 pairs read whole.
+Every estimate that the design offers for reading is held to the bound,
+with no exception for a short one. dv/integ/tb_integ.sv has its own copy
+of the check (task check_estimate), which reads frame 0 whole and later
+frames around the peak and at every sixteenth bin, with h_min = 1 because
+its channel interpolates linearly. The multipath and first-path tests do
+not run it.
 
 6.4 Readout test
 ----------------
@@ -500,14 +567,14 @@ For each of N_cir 2, 8 and 64 it then sends frames of N_rep 16 with the
 receiver armed later each time, until the SFD stops the estimate before
 the first group is folded. Meanwhile CIR_INFO is polled every few clocks.
 VALID must hold through the acquisition clock (seen on o_irq), be clear
-from the next poll until the new estimate is read out with PEAK_BIN,
-PAIRS and GROUP unchanged, and CIR_RE must give PSLVERR while it is
-clear. A frame whose main bank stays empty must show GROUP with 1 or 2
-pairs and the TS_INVALID flag. Its bins are read whole, and PEAK_BIN and
-the path above twice the bound are checked. The sidelobe bound is not
-applied to the group bank, because the cross terms of an unfolded group
-do not cancel. The test passes in the simulator on seeds 1 and 2 and under
-Verilator 5.052 on seed 1.
+from the next poll until the new estimate is read out with PEAK_BIN and
+PAIRS unchanged, and CIR_RE must give PSLVERR while it is clear. A short
+estimate must hold an even number of pairs below N_cir and pass the
+sidelobe bound. A frame whose estimate holds no folded group must carry
+SHORT_EST and TS_INVALID, leave VALID clear and refuse a CIR_RE read,
+because an open group has no positive pair after it and its a and b cross
+terms do not cancel. The test passes in the simulator on seeds 1 and 2 at
+commit ef80fc3.
 
 6.5 Planted test bugs
 ---------------------
@@ -538,8 +605,10 @@ transmitter) was not run.
 The largest bin outside the main lobe against the bound is given in the
 following table for the runs of ``make test-sim TESTS="top_loopback
 top_loopback_rates top_loopback_rates_single top_rx_reset ctrl_cir_readout
-targets_ts_short"``, with every test passing. A whole read covers 1,013
-bins outside the main lobe, a partial read 86.
+targets_ts_short"``, with every test passing, and of ``make test-sim
+TESTS=top_rx_short_est`` at commit ef80fc3, whose short estimates hold 2,
+4 and 6 pairs. A whole read covers 1,013 bins outside the main lobe, a
+partial read 86.
 
 =============================  ======  ===  =====================  ========================  =================
 Run                            SNR     N    Peak                   Worst / bound             Read
@@ -559,12 +628,20 @@ top_rx_reset s1, s2            10 dB   8    353,758 to 357,706     4,017 to 4,05
                                                                    to 8,210
 targets_ts_short s1, s2        -15 dB  8    64,735 to 77,925       7,418 to 9,460 / 18,049   1 whole, 3 partial
                                                                    to 21,481
+top_rx_short_est s1, s2        20 dB   2    99,995 to 100,666      650 to 659 / 1,710 to     whole
+                                                                   1,715
+top_rx_short_est s1, s2        20 dB   4    208,442 to 217,489     956 to 974 / 3,056 to     whole
+                                                                   3,096
+top_rx_short_est s1, s2        20 dB   6    288,019 to 311,075     1,142 to 1,146 / 4,274    whole
+                                                                   to 4,343
 =============================  ======  ===  =====================  ========================  =================
 
 In one run of ``make test-sim TESTS="top ctrl"`` (75 runs, all passing)
 106 estimates were checked. The largest bin outside the main lobe reached
 0.58 of the bound (top_loopback_rates, the frame at rate code 0).
 
-In ctrl_cir_readout every late-armed frame that left only the group bank
-held one pair, at N_cir 2, 8 and 64 and on both seeds. A group bank of two
-pairs was not reached.
+Before the estimate of a frame with no folded group was made empty, the
+design read out the group bank for it. top_rx_short_est_group reached that
+case after two pairs and after one, and the group bank then exceeded the
+bound by 8 to 11 dB (6,331 against 1,772 after two pairs and 4,562
+against 1,006 after one, seeds 1 and 2, design at commit 69a2849).
