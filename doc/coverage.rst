@@ -103,40 +103,45 @@ known.
 =========
 
 The figures below were measured by ``make coverage`` as part of a CI run
-(.ci/run) from a fresh clone of commit b63d631 on 20 December 2026, with
-eight job slots on a shared 8-core machine. The first seed of every entry
-of the lists unit_acq, unit_cir, unit_fe, unit_fp, unit_host, unit_rake,
-unit_rx, unit_tx, top and integ was run, 156 runs in all, and every run
-passed. The target took about 18 minutes.
+(.ci/run) from a fresh clone of commit 1b50220 on 20 December 2026, with
+eight job slots on an 8-core machine shared with other jobs. The first
+seed of every entry of the lists unit_acq, unit_cir, unit_fe, unit_fp,
+unit_host, unit_rake, unit_rx, unit_tx, top and integ was run, and every
+seed of the two entries with a known issue, 161 runs in all. 158 runs
+passed and the three runs of the known-issue entries failed as listed
+(section 5). The target took 39 minutes of wall time beside the other
+CI steps and 3,429 processor seconds, of which the eleven builds took
+1,730 and the runs 1,691.
 
 Coverage by unit, after exclusions, is given in the following table.
 
 =========  ================  ========  ================  ==========
 Unit       Lines hit/total   Line %    Branches hit/all  Branch %
 =========  ================  ========  ================  ==========
-acq        844/875           96.5      288/306           94.1
+acq        849/875           97.0      288/306           94.1
 cir        624/624           100.0     206/207           99.5
 common     4/4               100.0     2/2               100.0
 fe         425/426           99.8      302/303           99.7
 fp         205/205           100.0     59/59             100.0
 host       484/485           99.8      193/194           99.5
-rake       670/676           99.1      271/276           98.2
+rake       669/676           99.0      270/276           97.8
 rx         683/683           100.0     266/274           97.1
-tx         626/633           98.9      237/239           99.2
-Total      4565/4611         99.0      1824/1860         98.1
+tx         629/633           99.4      238/239           99.6
+Total      4572/4611         99.2      1824/1860         98.1
 =========  ================  ========  ================  ==========
 
-Without exclusions the totals are 4574/4650 lines (98.4%) and 1833/1906
-branches (96.2%). Every cover point listed by an entry of top.yaml was
-hit, and the target passed.
+Without exclusions the totals are 4581/4650 lines (98.5%) and 1833/1906
+branches (96.2%). Of the 87 cover points listed by entries of top.yaml,
+84 were hit. The three missed points are listed only by the known-issue
+entries, and the target failed on them (section 5).
 
 4.1 Lowest file
 --------------
 
-No file is under 90%. The lowest is rtl/acq/mub_acq_freq.sv at 90.4% of
-its branches (93.1% of its lines). Its missed points are given in the
-following table. They are gaps of the tests, not unreachable code, and
-none of them is excluded.
+The lowest file is rtl/acq/mub_acq_freq.sv at 89.6% of its branches
+(92.7% of its lines), the only file under 90%. Its missed points are
+given in the following table. They are gaps of the tests, not
+unreachable code, and none of them is excluded.
 
 ==================  ===========================================================
 Lines               Not reached because
@@ -144,8 +149,8 @@ Lines               Not reached because
 415 to 417          No test has a coarse offset beyond the 560 kHz limit, so
                     the reject path never runs.
 443 to 446          The refined frequency word never saturated.
-479, 480, 482 to    The tests use only a few carrier-ratio settings, so the
-484, 486, 487       items of this table for the others are never selected.
+479 to 484, 486,    The tests use only a few carrier-ratio settings, so the
+487                 items of this table for the others are never selected.
 504 to 507          The drift rate never saturated.
 ==================  ===========================================================
 
@@ -157,20 +162,24 @@ four branches of the acquisition control.
 5 Failures and gaps
 ===================
 
-No run failed, and dv/coverage/known_issues.txt lists no run. The two
-acquisition runs that once failed under the coverage simulator only
-(acq_noise seed 1 and acq_basic_randinit seed 3) were traced to a test
-expectation and a design fault of the acquisition pair centring, and
-both were fixed (acquisition unit description).
+dv/coverage/known_issues.txt lists no run. The runs that failed are
+those of the two top.yaml entries that carry a known issue and fail in
+the simulator as well: top_rx_hdr_gap_low (seed 1) and
+top_rx_short_est_group (seeds 1 and 2). They add no data, and the cover
+points that only they list (rx_hdr_gap_track_at_preamble,
+rx_short_est_taken_1 and rx_short_est_taken_2) were hit by no passing
+run, so the target failed. The rule that a listed point must be hit is
+kept, and whether a point listed only by a known-issue entry should fail
+the target is open.
 
 The following were not run or are not measured:
 
-* The lists ctrl and targets are not part of the target, because their
-  runs last up to hours. They run in the simulator with ``make test-sim``.
+* The lists ctrl, targets and unit_common are not part of the target
+  (COV_LISTS). They run in the simulator with ``make test-sim``.
 * Seeds other than the first are not run unless the entry has a known
   issue. ``COV_SEEDS=all`` runs them.
 * Continuous assignments, expressions and toggles carry no points, so a
-  module of wiring alone (mub_cir, mub_top) shows no figure.
+  module of wiring alone (mub_top) shows no figure.
 * The arms excluded as returning from a function are not measured.
 * Runs that failed add no data, so their lines count only when another
   run reaches them.
