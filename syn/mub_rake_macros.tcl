@@ -20,7 +20,8 @@ set unit_macros {
 set block [ord::get_db_block]
 foreach {name x y orient halo} $unit_macros {
   if {[$block findInst $name] eq "NULL"} {
-    error "macro $name of the placement file is not in the netlist"
+    puts "Macro $name of the placement file is not in the netlist."
+    continue
   }
   place_macro -macro_name $name -location [list $x $y] -orientation $orient -exact
   set box [[$block findInst $name] getBBox]
