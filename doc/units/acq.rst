@@ -301,6 +301,19 @@ threshold takes about 0 dB per sample or more. A weaker one is tracked on
 with the old pair count and is lost at the SFD time-out. The same holds when
 the track's previous own peak was already over 4 times the threshold.
 
+At the largest carrier offset the search can confirm on the a
+correlator's answer to the b segment, one segment after the a peak. In
+one frame of the timestamp target at offsets of +20 and -20 ppm and -15 dB
+per sample (seed 4010, frame 5), the detection metric of the tracked
+answer was 0.6 to 0.8 of the a peak's over pairs 1 to 3, noise included.
+The track loaded an offset about 730 kHz from the true one, under which
+the a peak fell below the threshold, and it found the SFD half a pair late
+(header invalid, timestamp 1,028 ns late). The frame fails the same way
+with the present acquisition RTL. A rule that ends the frame when the
+sample one segment ahead is over twice the own peak was tried on that
+frame, did not end the track and was not kept. No fix is in the design.
+Four frames of the same runs that carried SHORT_EST were not analysed.
+
 The look-back keeps the largest detected sample since it was last
 replaced. When that sample is 13 clocks old, the next detected sample
 replaces it even if smaller, so a smaller path just after the held one
