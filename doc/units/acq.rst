@@ -314,11 +314,12 @@ sample one segment ahead is over twice the own peak was tried on that
 frame, did not end the track and was not kept. No fix is in the design.
 Four frames of the same runs that carried SHORT_EST were not analysed.
 
-A track on a rate-0 data section can last until the SFD time-out,
-because the pilots repeat every 512 samples and keep detections at the
-tracked peak, and every pair from pair_num 11 on gives the SFD search a
-new window of eight signs. The noise figures of section 10 therefore do
-not hold on data. The top-level test top_rx_hdr_gap_low, which plays a
+On a data section the SFD search is more exposed than on noise. Every
+pair of a track from pair_num 11 on gives it a new window of eight signs,
+and a track that keeps detections at its peak lasts up to the SFD
+time-out. At rate code 0 the pilots, which repeat every 512 samples, may
+keep such detections, which was not measured. The noise figures of
+section 10 therefore do not hold on data. The top-level test top_rx_hdr_gap_low, which plays a
 500-octet rate-0 frame with a wrong HCS at a detection threshold of 768
 (three times the noise mean), found 5 false SFDs in 77 tracks on the data
 section (RTL ef80fc3), each giving a trailer-only packet. At the default
