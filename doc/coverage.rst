@@ -73,7 +73,10 @@ The target fails when any of the following holds:
 
 * A bench does not build, or a run fails that carries no known issue.
 * Line or branch coverage over rtl/ is under 90% after exclusions.
-* A cover point listed by a run entry was not hit in any passing run.
+* A cover point listed by a run entry was not hit in any passing run,
+  unless every run that lists it fails as a known issue. Such a point is
+  reported as unmet with the failing runs' names, because the failing
+  test is already a known issue.
 * A module under rtl/ with procedural code has no point, because no bench
   built it.
 * An exclusion matches no point, or its text is not on exactly one line.

@@ -498,13 +498,25 @@ def main():
             match = COVER_LINE.match(raw.strip())
             if match:
                 hits[match.group(1)] += int(match.group(2))
+    # A point listed only by runs that fail as known issues is reported as
+    # missed with that reason, because the failing test is already listed
     report += ["", "Cover points listed by the tests (counts from passing runs)"]
+    known_misses = []
     for point in sorted(set(listed) | set(hits)):
         state = "hit" if hits.get(point) else "MISSED"
+        only_known = point in listed and all(
+            known.get(name) and results.get(name, ("FAIL", ""))[0] == "FAIL"
+            for name in listed[point])
+        if not hits.get(point) and only_known:
+            state = "MISSED, listed only by known-issue runs"
         report.append(f"  {point:36s} {hits.get(point, 0):6d}  {state}"
                       f"{'' if point in listed else '  (not listed)'}")
         if point in listed and not hits.get(point):
-            failures.append(f"cover point {point} not hit (listed by {', '.join(listed[point])})")
+            message = f"cover point {point} not hit (listed by {', '.join(listed[point])})"
+            if only_known:
+                known_misses.append(message)
+            else:
+                failures.append(message)
 
     # Missed lines and branches
     report += ["", "Lines and branches not hit"]
@@ -527,6 +539,8 @@ def main():
                f"Seeds: {args.seeds}; lists: {' '.join(args.lists)}"]
 
     report += ["", "Result: " + ("FAIL" if failures else "PASS")] + [f"  {f}" for f in failures]
+    if known_misses:
+        report += ["Unmet as known issues:"] + [f"  {m}" for m in known_misses]
     (build_root / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     return 1 if failures else 0
