@@ -33,6 +33,16 @@ module mub_fp
   localparam int SFD_AFTER = 1026;
   localparam int BASE_OFF = SFD_AFTER - CIR_PEAK_BIN;
 
+  // A correlation peak comes CHIP_MEAN samples of this clock after the mean
+  // time of its segment's chips, where the path is seen. That lag does not
+  // scale with the clock offset, so the drift span starts at the mean chip
+  // time.
+  localparam int CHIP_MEAN = 511;
+  localparam int SPAN_OFF = SEG_MEAN + CHIP_MEAN + 2;
+  localparam int WIDTH_PROD_W = DRIFT_W + 7;
+  localparam int WIDTH_SHIFT = 22;
+  localparam int SPREAD_W = $bits(SPREAD_TABLE[0][0][0][0]);
+
   // The interpolation places a path at its plateau point, half a sample after
   // the start of the DAC hold that the device time refers to. The half sample
   // is added to the antenna delay when it is latched, outside the timestamp
@@ -374,12 +384,16 @@ module mub_fp
   // Stage 1: whole pairs from the estimate start to the SFD reference
   logic        [        10:0] last_pair_r;
   logic        [        15:0] pairs_span_r;
+  logic        [ DRIFT_W-1:0] drift_mag;
+  logic        [WIDTH_PROD_W-1:0] width_prod_r;
 
   // Stage 2
   logic signed [  SPAN_W-1:0] span_r;
   logic        [  SIDX_W-1:0] base_a_r;
   logic        [ RECIP_W-1:0] recip;
   logic        [ RECIP_W-1:0] recip_r;
+  logic        [WIDTH_PROD_W-WIDTH_SHIFT:0] width_r;
+  logic                       spread_ok_r;
 
   // Stage 3
   logic signed [  PROD_W-1:0] drift_lo_r;
@@ -395,6 +409,11 @@ module mub_fp
   // Stage 5
   logic signed [        19:0] drift_term_r;
   logic        [  TIME_W-1:0] time_a_r;
+  logic        [        19:0] step_mag;
+  logic        [         1:0] share;
+  logic                       spread_use;
+  logic        [         3:0] width_index;
+  logic signed [SPREAD_W-1:0] spread_r;
 
   // Stage 6
   logic        [  TIME_W-1:0] time_b_r;
@@ -413,11 +432,32 @@ module mub_fp
     end
   end
 
+  // Spread of the path over the estimate: width |drift| N_cir in 1/8 sample,
+  // and the share of groups moved back by a bin step, in quarters, from the
+  // mean bin offset. Several steps within the estimate take no correction.
+  assign drift_mag   = drift_r[DRIFT_W-1] ? DRIFT_W'(-drift_r) : DRIFT_W'(drift_r);
+  assign step_mag    = step_mean_r[19] ? 20'(-step_mean_r) : 20'(step_mean_r);
+  assign share       = ((step_mean_r == '0) || (step_mean_r[19] == drift_r[DRIFT_W-1])) ?
+                       2'((step_mag + 20'd8) >> 4) : 2'd0;
+  assign spread_use  = spread_ok_r && (width_r < (WIDTH_PROD_W - WIDTH_SHIFT + 1)'(SPREAD_WIDTHS));
+  assign width_index = spread_use ? width_r[3:0] : 4'd0;
+
+  always_ff @(posedge i_clk) begin
+    width_prod_r <= WIDTH_PROD_W'(drift_mag) * WIDTH_PROD_W'(est_r.pairs);
+
+    width_r      <= (WIDTH_PROD_W - WIDTH_SHIFT + 1)'(
+        (width_prod_r + WIDTH_PROD_W'(1 << (WIDTH_SHIFT - 1))) >> WIDTH_SHIFT);
+    spread_ok_r  <= (drift_r != '0) && (est_r.step_sum >= -8'sd1) && (est_r.step_sum <= 8'sd1);
+
+    spread_r     <= spread_use ? SPREAD_TABLE[drift_r[DRIFT_W-1]][width_index][share][offset_r[5:1]] :
+                    '0;
+  end
+
   always_ff @(posedge i_clk) begin
     last_pair_r  <= 11'((sfd_idx_r - est_r.anchor - SIDX_W'(2)) >> 11);
     pairs_span_r <= 16'(est_r.pairs - 1'b1) << 10;
 
-    span_r       <= SPAN_W'({last_pair_r, 11'b0}) - SPAN_W'(pairs_span_r) + SPAN_W'(SEG_MEAN + 2);
+    span_r       <= SPAN_W'({last_pair_r, 11'b0}) - SPAN_W'(pairs_span_r) + SPAN_W'(SPAN_OFF);
     base_a_r     <= est_r.anchor + SIDX_W'({last_pair_r, 11'b0});
     recip_r      <= recip;
 
@@ -434,7 +474,7 @@ module mub_fp
     time_a_r     <= {base_c_r, 6'b000000} - TIME_W'(offset_r);
 
     time_b_r     <= time_a_r + TIME_W'(step_mean_r);
-    corr_r       <= 21'(drift_term_r) - 21'(ant_delay_r);
+    corr_r       <= 21'(drift_term_r) - 21'(ant_delay_r) + 21'(spread_r);
 
     time_c_r     <= time_b_r + TIME_W'(corr_r);
   end

@@ -7,8 +7,14 @@ module tb_cir_fp;
   import mub_pkg::*;
 
   localparam int WATCHDOG = 2_000_000;
+  localparam int WATCHDOG_MEAN = 20_000_000;
   localparam int PULSE_LAG = 60;
   localparam int HALF_SPAN = 40;
+  // The noise leaves about 1.9 units RMS per frame, three standard errors of
+  // the mean over MEAN_FRAMES are 0.36 units, and the spread table's steps
+  // (1/8 sample of width, two units of lag, whole units) allow 0.25 more.
+  localparam int MEAN_FRAMES = 256;
+  localparam real MEAN_LIMIT = 0.6;
   localparam real PI = 3.14159265358979;
 
   // The timestamp refers to the start of the held DAC sample, half a sample
@@ -98,6 +104,10 @@ module tb_cir_fp;
   bit      pair_neg          [160];
   longint  stream_idx = 9000;
 
+  real     last_error;
+  int      track_from = 1000;
+  real     track_shift = 0.0;
+
   mub_ts_s got;
   int      got_count;
   int      got_pairs;
@@ -124,6 +134,7 @@ module tb_cir_fp;
     real    first;
     int     last;
     real    sfd_true;
+    real    seg_start;
     longint want;
     longint diff;
     int     next_pair;
@@ -143,6 +154,7 @@ module tb_cir_fp;
       real t;
       pair_neg[k]  = (k >= n_rep && k <= last) ? SFD_NEG[k-n_rep] : 1'b0;
       t            = first + 2048.0 * k * (1.0 + drift);
+      if (k >= track_from) t += track_shift;
       peak_idx[k]  = longint'($floor(t));
       peak_frac[k] = int'($floor((t - $floor(t)) * 64.0));
     end
@@ -249,13 +261,19 @@ module tb_cir_fp;
       return;
     end
 
-    // True SFD reference of the path, in device time units
-    sfd_true = first - early + 2048.0 * last * (1.0 + drift) + 1026.0 * (1.0 + drift);
+    // True SFD reference of the path, in device time units. A correlation
+    // peak is the window end, 1022 samples of this clock after the start of
+    // its segment plus the drift over half the window, since the chips line
+    // up on average at their mean time. The header starts one pair after the
+    // start of the last SFD pair.
+    seg_start = first - 1022.0 - 511.0 * drift;
+    sfd_true  = seg_start - early + 2048.0 * (last + 1) * (1.0 + drift);
     want     = longint'(64.0 * sfd_true) - ant_delay - HALF_SAMPLE;
     diff     = (longint'(got.ts) - want) & ((64'd1 << 40) - 1);
     if (diff >= (64'd1 << 39)) diff -= (64'd1 << 40);
     $display("%s: error %0d units (%0d pairs, bin steps %0d, step_acc %0d)", name, diff, got_pairs,
              got_step_sum, got_step_acc);
+    last_error = real'(diff) - (64.0 * sfd_true - real'(ant_delay + HALF_SAMPLE) - real'(want));
     checks++;
     if (diff > tol || diff < -tol) begin
       fail($sformatf("%s: timestamp error %0d units, limit %0.0f", name, diff, tol));
@@ -302,6 +320,46 @@ module tb_cir_fp;
         run_frame("drift +40 ppm, N_cir 64", 80, 3, 64, 40.0e-6, 0.6, 20000.0, 0.9, 8000, 123,
                   10.0);
       end
+      "drift_mean": begin
+        // Mean error over the sample fraction at 40 ppm either way. The path
+        // moves about 0.57 sample during the estimate, which spreads it evenly
+        // about its mean, so the pulse model expects no mean error once the
+        // drift is taken from the mean chip time. Taking it from the mean
+        // segment peak would move the mean by 511 d samples (1.3 units)
+        // against the sign of the drift.
+        // The second pass moves the tracked peak by 1/32 sample from the
+        // estimate's pair 6 on, so that mub_cir steps a bin before the last
+        // group, which then lies one sample apart from the others.
+        for (int stepped = 0; stepped < 2; stepped++) begin
+          real sum [2];
+          for (int sign = 0; sign < 2; sign++) begin
+            sum[sign]   = 0.0;
+            track_from  = stepped ? 3 + 6 : 1000;
+            track_shift = (sign == 0) ? 2.0 / 64.0 : -2.0 / 64.0;
+            for (int trial = 0; trial < MEAN_FRAMES; trial++) begin
+              real frac;
+              frac       = (trial + 0.5) / MEAN_FRAMES;
+              last_error = 0.0;
+              run_frame($sformatf("drift %s40 ppm%s frac %0.3f", sign == 0 ? "+" : "-",
+                                  stepped ? " stepped" : "", frac), 16, 3, 8,
+                        sign == 0 ? 40.0e-6 : -40.0e-6, frac, 20000.0, 0.37 * trial + sign, 2800,
+                        211, 8.0);
+              sum[sign] += last_error;
+            end
+          end
+          track_from = 1000;
+          for (int sign = 0; sign < 2; sign++) begin
+            real mean;
+            mean = sum[sign] / MEAN_FRAMES;
+            $display("mean error at %s40 ppm%s: %0.2f units over %0d frames",
+                     sign == 0 ? "+" : "-", stepped ? " with a bin step" : "", mean, MEAN_FRAMES);
+            checks++;
+            if (mean > MEAN_LIMIT || mean < -MEAN_LIMIT)
+              fail($sformatf("mean error %0.2f units at %s40 ppm%s, limit %0.2f", mean,
+                             sign == 0 ? "+" : "-", stepped ? " with a bin step" : "", MEAN_LIMIT));
+          end
+        end
+      end
       "multipath": begin
         // First path 6 dB below and about 10 ns ahead of the tracked one
         for (int trial = 0; trial < 8; trial++) begin
@@ -326,8 +384,12 @@ module tb_cir_fp;
   end
 
   initial begin
-    wait (cycle > WATCHDOG);
-    $error("watchdog: %0d cycles", WATCHDOG);
+    string test;
+    int    limit;
+    if (!$value$plusargs("test=%s", test)) test = "drift";
+    limit = (test == "drift_mean") ? WATCHDOG_MEAN : WATCHDOG;
+    wait (cycle > limit);
+    $error("watchdog: %0d cycles", limit);
     $display("TEST FAILED");
     $finish;
   end

@@ -5,6 +5,7 @@
 module tb_fp;
 
   import mub_pkg::*;
+  import mub_fp_bias_pkg::*;
 
   localparam int WATCHDOG = 200_000;
   localparam int SURVEY_CLOCKS = 400;
@@ -122,6 +123,7 @@ module tb_fp;
     longint drift;
     int     pairs;
     int     step_acc;
+    int     step_sum;
     int     ant_delay;
   } frame_t;
 
@@ -140,10 +142,25 @@ module tb_fp;
     groups     = f.pairs / 2;
     recip      = (65536 + groups / 2) / groups;
     step_term  = floor_div(f.step_acc * recip + 512, 1024);
-    span       = 2048 * last - 1024 * (f.pairs - 1) + 514;
+    span       = 2048 * last - 1024 * (f.pairs - 1) + 1025;
     drift_term = floor_div(f.drift * span + (64'd1 << 29), 64'd1 << 30);
-    value      = 64 * base - fp_offset + step_term + drift_term - f.ant_delay - HALF_SAMPLE;
+    value      = 64 * base - fp_offset + step_term + drift_term +
+        spread_term(f, step_term, fp_offset) - f.ant_delay - HALF_SAMPLE;
     return value & ((64'd1 << 40) - 1);
+  endfunction
+
+  // Correction of a path spread over the estimate, C of section 3
+  function automatic longint spread_term(input frame_t f, input longint step_term,
+                                         input int fp_offset);
+    longint magnitude, width, step_mag;
+    int     share;
+    if (f.drift == 0 || f.step_sum < -1 || f.step_sum > 1) return 0;
+    magnitude = (f.drift < 0) ? -f.drift : f.drift;
+    width     = (magnitude * f.pairs + (64'd1 << 21)) >> 22;
+    if (width >= SPREAD_WIDTHS) return 0;
+    step_mag = (step_term < 0) ? -step_term : step_term;
+    share    = (step_term == 0 || ((step_term < 0) == (f.drift < 0))) ? ((step_mag + 8) >> 4) % 4 : 0;
+    return longint'(SPREAD_TABLE[f.drift < 0][width][share][(fp_offset % 64) / 2]);
   endfunction
 
   // ===========================================================================
@@ -185,6 +202,7 @@ module tb_fp;
     est.after_mag = MAG_W'(mags[(peak_bin+1)%1024]);
     est.anchor    = SIDX_W'(f.anchor);
     est.step_acc  = 12'(f.step_acc);
+    est.step_sum  = 8'(f.step_sum);
     est.pairs     = 7'(f.pairs);
     est.empty     = empty;
     est.noise     = MAG_W'(noise_floor());
@@ -250,6 +268,7 @@ module tb_fp;
     f.anchor    = 64'd17179860000 + $urandom_range(5000);
     f.pairs     = 8;
     f.step_acc  = 0;
+    f.step_sum  = 0;
     f.drift     = 0;
     f.ant_delay = 300 + $urandom_range(200);
     f.sfd_idx   = f.anchor + 2048 * 30 + 1026 + $urandom_range(16) - 8;
@@ -351,6 +370,7 @@ module tb_fp;
     f.anchor    = 1000000;
     f.pairs     = 2;
     f.step_acc  = 0;
+    f.step_sum  = 0;
     f.drift     = 0;
     f.ant_delay = 0;
     f.sfd_idx   = f.anchor + 2048 * 20 + 1026;
@@ -365,6 +385,7 @@ module tb_fp;
 
   // Formula arithmetic with drift, mean step and wrap of device time
   task automatic test_formula();
+    int spread_trials = 0;
     for (int trial = 0; trial < 40; trial++) begin
       path_t  paths    [$];
       frame_t f;
@@ -375,8 +396,16 @@ module tb_fp;
       peak_bin = find_peak();
       f.anchor = (trial % 4 == 0) ? (64'd1 << 34) - 2048 * 10 - $urandom_range(3000) :
           $urandom_range(32'h7fff_ffff);
-      f.pairs = 2 * (1 + $urandom_range(31));
-      f.step_acc = $urandom_range(600) - 300;
+      // Odd trials keep the spread within the correction table
+      if (trial % 2 == 1) begin
+        f.pairs    = 2 * (1 + $urandom_range(7));
+        f.step_sum = $urandom_range(2) - 1;
+        f.step_acc = $urandom_range(f.pairs) - f.pairs / 2;
+      end else begin
+        f.pairs    = 2 * (1 + $urandom_range(31));
+        f.step_sum = $urandom_range(6) - 3;
+        f.step_acc = $urandom_range(600) - 300;
+      end
       f.drift = $urandom_range(32'h3f_ffff) - 32'h1f_ffff;
       f.ant_delay = $urandom_range(65535);
       f.sfd_idx = (f.anchor + 2048 * (f.pairs + 8 + $urandom_range(60)) + 1026 +
@@ -384,7 +413,12 @@ module tb_fp;
       drive(f, peak_bin, 1'b0, trial % 2, trial % 3 == 1);
       check_eq($sformatf("formula trial %0d valid", trial), got.invalid, 0);
       check_eq($sformatf("formula trial %0d", trial), got.ts, formula(f, peak_bin, got.fp_offset));
+      if (spread_term(f, floor_div(f.step_acc * ((65536 + f.pairs / 4) / (f.pairs / 2)) + 512, 1024),
+                      got.fp_offset) != 0)
+        spread_trials++;
     end
+    // the spread correction must take part
+    check_eq("formula trials with a spread correction", spread_trials >= 5, 1);
   endtask
 
   // ===========================================================================
@@ -450,6 +484,7 @@ module tb_fp;
       f.anchor    = 64'd17179860000;
       f.pairs     = 8;
       f.step_acc  = 0;
+    f.step_sum  = 0;
       f.drift     = 0;
       f.ant_delay = 0;
       f.sfd_idx   = f.anchor + 2048 * 30 + 1026;
