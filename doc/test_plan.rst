@@ -636,9 +636,10 @@ top_rx_short_est s1, s2        20 dB   6    288,019 to 311,075     1,142 to 1,14
                                                                    to 4,343
 =============================  ======  ===  =====================  ========================  =================
 
-In one run of ``make test-sim TESTS="top ctrl"`` (75 runs, all passing)
-106 estimates were checked. The largest bin outside the main lobe reached
-0.58 of the bound (top_loopback_rates, the frame at rate code 0).
+In one run of ``make test-sim TESTS="top ctrl"`` at commit b196987 (90
+runs, all passing but top_rx_hdr_gap_low, a known issue) 143 estimates
+were checked. The largest bin outside the main lobe reached 0.58 of the
+bound (top_loopback_rates, the frame at rate code 0).
 
 Before the estimate of a frame with no folded group was made empty, the
 design read out the group bank for it. top_rx_short_est_group reached that
