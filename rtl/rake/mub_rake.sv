@@ -336,6 +336,30 @@ module mub_rake
   // does, the weight falls to zero at half a sample, so that the edge of a
   // group of fingers gives no weight to the sample point that a slip moves
   // out of the group or into it. A finger with no neighbour keeps its tap.
+  //
+  // The fingers are taken one a clock from RUN_ARM on, in three stages. A
+  // finger's steps are first used when its first block is combined, at
+  // least 170 clocks after RUN_LOAD (assertion a_steps_ready).
+  logic        [  FINGER_IW:0] scan_r;
+  logic                        scan_valid_r;
+  logic        [FINGER_IW-1:0] scan_finger_r;
+  logic        [          9:0] scan_bin_r;
+  cplx16_t                     scan_tap_r;
+  logic        [  FINGERS-1:0] early_hit;
+  logic        [  FINGERS-1:0] late_hit;
+  logic                        hit_valid_r;
+  logic        [FINGER_IW-1:0] hit_finger_r;
+  cplx16_t                     hit_tap_r;
+  logic        [  FINGERS-1:0] early_hit_r;
+  logic        [  FINGERS-1:0] late_hit_r;
+  logic        [  FINGERS-1:0] early_first;
+  logic        [  FINGERS-1:0] late_first;
+  cplx16_t                     early_tap;
+  cplx16_t                     late_tap;
+  cplx16_t                     early_to;
+  cplx16_t                     late_to;
+  cplx16_t                     minus_tap;
+
   function automatic tap_diff_t tap_step(input cplx16_t from, input cplx16_t to);
     tap_diff_t step;
     step.re = DIFF_W'(to.re) - DIFF_W'(from.re);
@@ -344,36 +368,65 @@ module mub_rake
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (run_state_r == RUN_ARM) begin
-      for (int f = 0; f < FINGERS; f++) begin
-        cplx16_t early;
-        cplx16_t late;
-        logic    has_early;
-        logic    has_late;
-        early.re  = -run_fingers_r.f[f].tap.re;
-        early.im  = -run_fingers_r.f[f].tap.im;
-        late      = early;
-        has_early = 1'b0;
-        has_late  = 1'b0;
-        for (int g = 0; g < FINGERS; g++) begin
-          if (run_fingers_r.used[g] &&
-              {1'b0, run_fingers_r.f[g].bin} + 11'd1 == {1'b0, run_fingers_r.f[f].bin}) begin
-            early     = run_fingers_r.f[g].tap;
-            has_early = 1'b1;
-          end
-          if (run_fingers_r.used[g] &&
-              {1'b0, run_fingers_r.f[g].bin} == {1'b0, run_fingers_r.f[f].bin} + 11'd1) begin
-            late     = run_fingers_r.f[g].tap;
-            has_late = 1'b1;
-          end
-        end
-        if (!has_early && !has_late) begin
-          early = run_fingers_r.f[f].tap;
-          late  = run_fingers_r.f[f].tap;
-        end
-        early_step_r[f] <= tap_step(run_fingers_r.f[f].tap, early);
-        late_step_r[f]  <= tap_step(run_fingers_r.f[f].tap, late);
-      end
+    if (!i_rst_n || run_idle) begin
+      scan_r       <= (FINGER_IW + 1)'(FINGERS);
+      scan_valid_r <= 1'b0;
+      hit_valid_r  <= 1'b0;
+    end else begin
+      if (run_state_r == RUN_ARM) scan_r <= '0;
+      else if (scan_r != (FINGER_IW + 1)'(FINGERS)) scan_r <= scan_r + 1'b1;
+      scan_valid_r <= (run_state_r != RUN_ARM) && (scan_r != (FINGER_IW + 1)'(FINGERS));
+      hit_valid_r  <= scan_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scan_finger_r <= scan_r[FINGER_IW-1:0];
+    scan_bin_r    <= run_fingers_r.f[scan_r[FINGER_IW-1:0]].bin;
+    scan_tap_r    <= run_fingers_r.f[scan_r[FINGER_IW-1:0]].tap;
+  end
+
+  always_comb begin
+    for (int g = 0; g < FINGERS; g++) begin
+      early_hit[g] = run_fingers_r.used[g] &&
+                     ({1'b0, run_fingers_r.f[g].bin} + 11'd1 == {1'b0, scan_bin_r});
+      late_hit[g]  = run_fingers_r.used[g] &&
+                     ({1'b0, run_fingers_r.f[g].bin} == {1'b0, scan_bin_r} + 11'd1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hit_finger_r <= scan_finger_r;
+    hit_tap_r    <= scan_tap_r;
+    early_hit_r  <= early_hit;
+    late_hit_r   <= late_hit;
+  end
+
+  // Lowest matching finger on each side, one-hot
+  always_comb begin
+    early_first = early_hit_r & (~early_hit_r + 1'b1);
+    late_first  = late_hit_r & (~late_hit_r + 1'b1);
+    early_tap   = '0;
+    late_tap    = '0;
+    for (int g = 0; g < FINGERS; g++) begin
+      early_tap |= early_first[g] ? run_fingers_r.f[g].tap : '0;
+      late_tap  |= late_first[g] ? run_fingers_r.f[g].tap : '0;
+    end
+    minus_tap.re = -hit_tap_r.re;
+    minus_tap.im = -hit_tap_r.im;
+    if (early_hit_r == '0 && late_hit_r == '0) begin
+      early_to = hit_tap_r;
+      late_to  = hit_tap_r;
+    end else begin
+      early_to = (early_hit_r != '0) ? early_tap : minus_tap;
+      late_to  = (late_hit_r != '0) ? late_tap : minus_tap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hit_valid_r) begin
+      early_step_r[hit_finger_r] <= tap_step(hit_tap_r, early_to);
+      late_step_r[hit_finger_r]  <= tap_step(hit_tap_r, late_to);
     end
   end
 
@@ -457,5 +510,8 @@ module mub_rake
   a_used_fingers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (run_state_r == RUN_BUSY) |-> used_r != '0);
+  a_steps_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (req != '0) |-> (scan_r == (FINGER_IW + 1)'(FINGERS)) && !scan_valid_r && !hit_valid_r);
 
 endmodule

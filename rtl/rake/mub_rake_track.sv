@@ -246,9 +246,9 @@ module mub_rake_track
     AMP_ROOT,
     AMP_GAIN,
     AMP_WAIT,
-    AMP_PREDICT,
+    AMP_MULT,
+    AMP_SUM,
     AMP_STEP,
-    AMP_FINAL,
     AMP_OUT
   } amp_e;
 
@@ -266,6 +266,8 @@ module mub_rake_track
   logic        [         SCALE_W-1:0] gain_r;
   logic signed [         RATIO_W-1:0] ratio_r;
   logic signed [          PRED_W-1:0] pred_r;
+  logic signed [          PRED_W-1:0] part_lo_r;
+  logic signed [          PRED_W-1:0] part_hi_r;
   logic        [           REM_W-1:0] root_shifted;
   logic        [           REM_W-1:0] root_trial;
   logic        [         ROOT_IW-1:0] lead;
@@ -312,6 +314,8 @@ module mub_rake_track
       gain_r        <= '0;
       ratio_r       <= '0;
       pred_r        <= '0;
+      part_lo_r     <= '0;
+      part_hi_r     <= '0;
       amp_r         <= '0;
     end else begin
       if (state_r == ST_LOOP) pilot_ready_r <= 1'b1;
@@ -362,13 +366,20 @@ module mub_rake_track
             pilot_ready_r <= 1'b0;
             solve_left_r  <= amp_first_r ? 4'(SOLVE_STEPS) : 4'd1;
             if (amp_first_r) ratio_r <= RATIO_W'({amp_inst_r, {RATIO_FRAC{1'b0}}});
-            amp_state_r <= AMP_PREDICT;
+            amp_state_r <= AMP_MULT;
           end
         end
 
-        AMP_PREDICT: begin
-          pred_r      <= ratio_r * signed'({1'b0, gain_r});
-          amp_state_r <= AMP_STEP;
+        // k g in two halves of g, to keep the multiply within a clock
+        AMP_MULT: begin
+          part_lo_r   <= PRED_W'(ratio_r * signed'({1'b0, gain_r[SCALE_W/2-1:0]}));
+          part_hi_r   <= PRED_W'(ratio_r * signed'({1'b0, gain_r[SCALE_W-1:SCALE_W/2]}));
+          amp_state_r <= AMP_SUM;
+        end
+
+        AMP_SUM: begin
+          pred_r      <= part_lo_r + (part_hi_r <<< (SCALE_W / 2));
+          amp_state_r <= (solve_left_r == '0) ? AMP_OUT : AMP_STEP;
         end
 
         AMP_STEP: begin
@@ -376,12 +387,7 @@ module mub_rake_track
           else if (ratio_next > RATIO_MAX) ratio_r <= RATIO_W'(RATIO_MAX);
           else ratio_r <= RATIO_W'(ratio_next);
           solve_left_r <= solve_left_r - 1'b1;
-          amp_state_r  <= (solve_left_r == 4'd1) ? AMP_FINAL : AMP_PREDICT;
-        end
-
-        AMP_FINAL: begin
-          pred_r      <= ratio_r * signed'({1'b0, gain_r});
-          amp_state_r <= AMP_OUT;
+          amp_state_r  <= AMP_MULT;
         end
 
         AMP_OUT: begin
