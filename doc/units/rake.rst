@@ -181,9 +181,12 @@ finger but the other side's does, the finger is at the edge of a group of
 adjacent fingers, and n_b is -h_b, so that its weight falls to zero at half
 a sample. A finger with no neighbour on either side keeps h_b.
 
-The differences n_b - h_b for both sides are found once per frame, in the
-clock after the run copy is loaded, by comparing the 16 bins, and held in
-18 bits per rail. Each finger takes the offset of its block from a table
+The differences n_b - h_b for both sides are found once per frame and
+held in 18 bits per rail. From RUN_ARM one finger a clock is compared with
+all 16 bins in a three-stage pipeline (bin and tap, matches, the lowest
+matching finger's tap and the differences), so all are ready 19 clocks
+after RUN_ARM, long before the first block is combined (assertion
+a_steps_ready). Each finger takes the offset of its block from a table
 of four blocks that tracking keeps (section 6) when the block's last chip
 is added, and hands it to the combiner with the held symbols. The weight
 is formed in two pipeline stages ahead of the multipliers (a 9 x 18
@@ -242,8 +245,9 @@ pilot magnitude m, a quarter of the magnitude of P, as k + (m - k g) u,
 with u a quarter, or 3/16 when the first block's g is 1.5 or more, so that
 the loop gain u g stays between 1/4 and 3/8. The first block's amplitude
 is m itself, and its k is solved by twelve steps of k + (m - k g) / 2 in
-place of a divide. The root is a restoring square root of the 36-bit
-energy, one bit a clock, while the pilots are measured. A first block with
+place of a divide. Each product k g is formed in two clocks from the two
+halves of g, and each step takes three. The root is a restoring square
+root of the 36-bit energy, one bit a clock, while the pilots are measured. A first block with
 no weight energy leaves g at one, which makes the loop the plain
 smoothing of m.
 
@@ -375,7 +379,7 @@ in which an abort or stop is sampled.
 
 Each released block gives 12 symbols in position order (1, 2, 3, 5, ...,
 15), one per clock on 12 consecutive clocks, with sym.first on the first.
-The first is output 44 clocks after the block is released, 54 for the
+The first is output 44 clocks after the block is released, 67 for the
 frame's first block, which solves its amplitude ratio. A block is
 released between 16 and 136 clocks after the last chip of its latest
 finger leaves the store, as the scheduler's queue allows. The first symbols of a frame
@@ -403,6 +407,11 @@ Amplitude ratio        24        k in 2^-6 of the output scale
 Estimate centre        8         1/64 sample
 Output symbol, amp     16        combined / 2^13
 =====================  ========  ===========================================
+
+Synthesized alone (make synth-rake), the unit has 109,567 cells, 23,381
+registers and 17,374.8 um2, against 98,577 cells and 15,745.2 um2 before
+the weights were interpolated, and a setup slack of +55.3 ps at the slow
+corner in the synthesis timing, on the combiner's weight multiply.
 
 9 Verification
 ==============
@@ -677,6 +686,20 @@ SFD reference left at the floor of the peak   frac_flip
   with no weight energy, and the default arm of the amplitude sequencer.
   The estimate's scaling (strongest tap near 2^14) and the slip rule keep
   their inputs out of reach, but this has not been proved.
+- sym.amp is biased low by about 0.75 output unit, because the pilot
+  magnitude, the amplitude and its output to whole units are each
+  truncated. The earlier design was found 1.2 % low at rate 5 in the
+  top-level BER bench, where this moved the 64-QAM thresholds enough to
+  fail frames that the float receiver decodes. Its truncations add up to
+  about one unit, which fits an amplitude near 80 there (not measured
+  here). Rounding the three shifts is the fix. It was found too late to
+  pass the integration and top-level lists before the RTL closed.
+- a_small_motion states the estimate's limit on the motion per pair (under
+  24/64 sample), which acquisition does not promise on a false track. It
+  fires on a track that acquisition takes on a data section
+  (top_rx_hdr_gap_low). The centre of such a frame is wrong, which only
+  moves the fingers of a frame that fails its header check. The assertion
+  has not been changed, for the same reason as the item above.
 - The centre assumes that the tracked position at the SFD pair has
   settled and that tl.drift is right. An error e in the drift moves the
   slips by e times the span from the estimate's centre to the SFD, about
