@@ -560,7 +560,9 @@ They are the 16 cases with one to three seeds, and the multipath case
 from a random initial state of every flop and RAM bit of mub_rake (seeds 4
 and 5). The first seed of every case also passed in Verilator 5.052 with
 assertions on, in the coverage build (dv/coverage/run_coverage.py with
-the list unit_rake alone). The worst errors of the simulator runs are given
+the list unit_rake alone), on the design before its neighbour search and
+amplitude multiply were split over more clocks for timing. That build
+was not run again on the split design. The worst errors of the simulator runs are given
 in the following table, in DAC steps.
 
 =================================  ========  ========
@@ -611,7 +613,9 @@ payload bit error on seed 2).
 The following faults were each applied by hand to a copy of the RTL in the
 build folder and caught by the case named. They are deliberate test faults,
 not part of the design, and they are not rerun by CI. The first six were
-applied to the present design and testbench, with slip_gain seed 1. The
+applied to the present testbench and to the design before its neighbour
+search and amplitude multiply were split for timing, with slip_gain
+seed 1. The
 next four were applied to the design before the weights were
 interpolated. The others, except the last two, were applied before the
 finger lag of section 3.1 changed, and none of the older ones has been
