@@ -14,6 +14,9 @@ SIM_RANDINIT   ?= --two-state=random:{seed} --two-state-module
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB           ?= gatesyn lint
 ELAB_FLAGS     ?= --rules chip --no-latches
+ELAB_TOP_OPT   ?= --top
+ELAB_OWN_OPT   ?= --ours
+ELAB_BOX_OPT   ?= --blackbox
 
 # Synthesis and equivalence
 SYNTH          ?= gatesyn
