@@ -103,8 +103,9 @@ elab:
 	@set -e; for b in $(BUILDS); do \
 	  top=$${b%%:*}; flist=$${b#*:}; \
 	  echo "elab $$top"; \
-	  $(ELAB) --top $$top $(ELAB_FLAGS) $(addprefix --ours ,$(shell sed 's|^|rtl/macros/|' $(MACROS_F))) \
-	    $(addprefix --blackbox ,$(basename $(shell cat $(MACROS_F)))) \
+	  $(ELAB) $(ELAB_TOP_OPT) $$top $(ELAB_FLAGS) \
+	    $(addprefix $(ELAB_OWN_OPT) ,$(shell sed 's|^|rtl/macros/|' $(MACROS_F))) \
+	    $(addprefix $(ELAB_BOX_OPT) ,$(basename $(shell cat $(MACROS_F)))) \
 	    -F $(COMMON_F) -F $$flist; \
 	done
 
