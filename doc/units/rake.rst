@@ -690,14 +690,14 @@ SFD reference left at the floor of the peak   frac_flip
   with no weight energy, and the default arm of the amplitude sequencer.
   The estimate's scaling (strongest tap near 2^14) and the slip rule keep
   their inputs out of reach, but this has not been proved.
-- sym.amp is biased low by about 0.75 output unit, because the pilot
-  magnitude, the amplitude and its output to whole units are each
-  truncated. The earlier design was found 1.2 % low at rate 5 in the
-  top-level BER bench, where this moved the 64-QAM thresholds enough to
-  fail frames that the float receiver decodes. Its truncations add up to
-  about one unit, which fits an amplitude near 80 there (not measured
-  here). Rounding the three shifts is the fix. It was found too late to
-  pass the integration and top-level lists before the RTL closed.
+- sym.amp was found 1.2 % low against the data symbols at rate 5 in the
+  top-level BER bench (0 ppm, no noise, sym.amp near 4,400), on the
+  design before the weights were interpolated, and there it moves the
+  64-QAM thresholds enough to fail frames that the float receiver decodes.
+  The truncations in the amplitude path come to under one output unit
+  (0.02 %), so they do not explain it, and the cause has not been found.
+  The present design takes its ratio from the same pilot magnitude and has
+  not been measured there.
 - a_small_motion states the estimate's limit on the motion per pair (under
   24/64 sample), which acquisition does not promise on a false track. It
   fires on a track that acquisition takes on a data section
