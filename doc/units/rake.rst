@@ -698,8 +698,11 @@ SFD reference left at the floor of the peak   frac_flip
   64-QAM thresholds enough to fail frames that the float receiver decodes.
   The truncations in the amplitude path come to under one output unit
   (0.02 %), so they do not explain it, and the cause has not been found.
-  The present design takes its ratio from the same pilot magnitude and has
-  not been measured there.
+  In the unit tests of the present design sym.amp matches the least-squares
+  gain of the data symbols to within 0.04 % on average in slip_gain (seed
+  1, blocks 8 to 239) and 0.1 % in single, so the unit's own pilot-to-data
+  scale shows no such bias. The present design has not been measured in
+  the BER bench.
 - a_small_motion states the estimate's limit on the motion per pair (under
   24/64 sample), which acquisition does not promise on a false track. It
   fires on a track that acquisition takes on a data section
