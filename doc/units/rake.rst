@@ -605,12 +605,27 @@ test-sim TESTS=integ). There every despread symbol is compared with the
 same symbol despread from the transmitter's DAC output, and a frame fails
 when its symbol SNR falls more than 3 dB below the 15 dB that 16 chips of
 two samples gain over the per-sample SNR, for per-sample SNRs up to 10 dB.
-All 33 runs of the list passed. In integ_offset_limit_qam64_negative
-(-40 ppm between the devices, 64-QAM, 25 dB per sample) the two frames of
-each seed gave 36.1 and 35.7 dB (seed 1) and 35.9 and 35.7 dB (seed 2) of
-symbol SNR with no bit error, where the earlier design gave 32.6 and 32.3
-dB and 31.7 and 31.4 dB, with CRC_ERR set on frame 0 of both seeds (one
-payload bit error on seed 2).
+All 33 runs of the list passed on the present design. The symbol SNR of
+three of them against the design before the weights were interpolated,
+both run on the same bench, is given in the following table (seed 1, one
+figure per frame).
+
+================================  ===================  ===================
+Test                              Before (dB)          Present (dB)
+================================  ===================  ===================
+integ_low_snr (-10 dB/sample)     4.6, 4.4             4.6, 4.6
+integ_offset_limit (40 ppm,       32.6, 29.1, 29.2     32.3, 32.3, 33.0
+20 dB/sample)
+integ_offset_limit_qam64_negative 36.1, 35.7           35.4, 35.1
+(-40 ppm, 25 dB/sample)
+================================  ===================  ===================
+
+The last test lost about 0.7 dB. In copies of the present design with the
+weights left at the taps it gave 36.3 and 35.9 dB, with the amplitude at
+g = 1 34.5 and 34.6 dB, and with the edge rule replaced by a zero
+neighbour 35.6 and 35.1 dB, so the loss comes with the interpolation and
+its cause has not been found (section 10). On seed 2 the present design
+gave 35.1 and 34.8 dB, with no bit error.
 
 The following faults were each applied by hand to a copy of the RTL in the
 build folder and caught by the case named. They are deliberate test faults,
@@ -703,6 +718,11 @@ SFD reference left at the floor of the peak   frac_flip
   1, blocks 8 to 239) and 0.1 % in single, so the unit's own pilot-to-data
   scale shows no such bias. The present design has not been measured in
   the BER bench.
+- At 25 dB per sample and -40 ppm (integ_offset_limit_qam64_negative) the
+  interpolated weights lower the symbol SNR by about 0.7 dB against fixed
+  weights (section 9), where the model of rake_weights.py predicts a gain.
+  Its cause has not been found. At -10 and 20 dB per sample the
+  integration tests of section 9 show no loss.
 - a_small_motion states the estimate's limit on the motion per pair (under
   24/64 sample), which acquisition does not promise on a false track. It
   fires on a track that acquisition takes on a data section
