@@ -610,15 +610,15 @@ three of them against the design before the weights were interpolated,
 both run on the same bench, is given in the following table (seed 1, one
 figure per frame).
 
-================================  ===================  ===================
-Test                              Before (dB)          Present (dB)
-================================  ===================  ===================
-integ_low_snr (-10 dB/sample)     4.6, 4.4             4.6, 4.6
-integ_offset_limit (40 ppm,       32.6, 29.1, 29.2     32.3, 32.3, 33.0
+===================================  ==================  ==================
+Test                                 Before (dB)         Present (dB)
+===================================  ==================  ==================
+integ_low_snr (-10 dB/sample)        4.6, 4.4            4.6, 4.6
+integ_offset_limit (40 ppm,          32.6, 29.1, 29.2    32.3, 32.3, 33.0
 20 dB/sample)
-integ_offset_limit_qam64_negative 36.1, 35.7           35.4, 35.1
+integ_offset_limit_qam64_negative    36.1, 35.7          35.4, 35.1
 (-40 ppm, 25 dB/sample)
-================================  ===================  ===================
+===================================  ==================  ==================
 
 The last test lost about 0.7 dB. In copies of the present design with the
 weights left at the taps it gave 36.3 and 35.9 dB, with the amplitude at
