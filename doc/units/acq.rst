@@ -208,6 +208,13 @@ and earlier pairs count as positive. The SFD is found on the pair whose
 last eight signs agree with the pattern in at least 7 places, and
 tl.sfd_idx is its peak_idx plus 1,026.
 
+Each of those eight pairs must also keep at least half the track's level.
+The magnitude of a pair is max(|x|, |y|) + min(|x|, |y|) / 2 of the rails
+of its C_a mean, and the level starts at the magnitude of pair_num 1 and
+moves by one eighth of the difference with every later pair. A real SFD
+repeats the preamble's magnitude with its signs turned, while a track on
+a data section sees random and weaker correlations at its peak.
+
 7 Timeline and events
 =====================
 
@@ -317,14 +324,13 @@ Four frames of the same runs that carried SHORT_EST were not analysed.
 On a data section the SFD search is more exposed than on noise. Every
 pair of a track from pair_num 11 on gives it a new window of eight signs,
 and a track that keeps detections at its peak lasts up to the SFD
-time-out. At rate code 0 the pilots, which repeat every 512 samples, may
-keep such detections, which was not measured. The noise figures of
-section 10 therefore do not hold on data. The top-level test top_rx_hdr_gap_low, which plays a
-500-octet rate-0 frame with a wrong HCS at a detection threshold of 768
-(three times the noise mean), found 5 false SFDs in 77 tracks on the data
-section (RTL ef80fc3), each giving a trailer-only packet. At the default
-threshold no false SFD was seen there, with 3 to 7 tracks opened per such
-frame. No fix is in the design.
+time-out. The noise figures of section 10 therefore do not hold on data.
+The top-level test top_rx_hdr_gap_low plays a 500-octet rate-0 frame with
+a wrong HCS at a detection threshold of 768 (three times the noise mean).
+Before the level check of section 6 it found 5 false SFDs in 77 tracks on
+the data section, each giving a trailer-only packet. With the check it
+found none in the 80 tracks of one run (seed 1). The probability of a
+false SFD on data was not measured further.
 
 The look-back keeps the largest detected sample since it was last
 replaced. When that sample is 13 clocks old, the next detected sample
@@ -384,6 +390,9 @@ acq_hdr_gap         a recorded rate-0 frame at 15 dB per sample and 150 kHz,
                     ended, no track off the second frame's path for more than
                     four of its pairs, and the second frame's SFD within 0.75
                     sample
+acq_sfd_level       SFD pairs at 0.4 of the preamble's amplitude refused, the
+                    frame ended at the SFD time-out, then SFD pairs at 0.7
+                    accepted with the frame checks, at -3 dB per sample
 acq_basic_randinit  acq_basic from a random initial state of mub_acq
 ==================  ============================================================
 

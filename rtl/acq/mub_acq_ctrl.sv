@@ -220,6 +220,9 @@ module mub_acq_ctrl
   logic signed [  2*REF_W:0] raw_dot_r5;
   logic                      raw_hit_r5;
   ref_t                      ref_r;
+  logic        [   CORR_W:0] raw_mag_r4;
+  logic                      raw_weak_r5;
+  logic        [   CORR_W:0] level_r;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -238,7 +241,22 @@ module mub_acq_ctrl
     raw_re_r4   <= raw_mean_r3.re * ref_r.re;
     raw_im_r4   <= raw_mean_r3.im * ref_r.im;
     raw_dot_r5  <= (2 * REF_W + 1)'(raw_re_r4) + (2 * REF_W + 1)'(raw_im_r4);
+    raw_mag_r4  <= pair_mag(raw_mean_r3);
+    raw_weak_r5 <= raw_mag_r4 < (level_r >> 1);
   end
+
+  // Magnitude of a pair's a correlation, max + min / 2 of the rails
+  function automatic logic [CORR_W:0] pair_mag(cplx17_t value);
+    logic [CORR_W-1:0] re;
+    logic [CORR_W-1:0] im;
+    re = value.re[CORR_W-1] ? CORR_W'(-value.re) : CORR_W'(value.re);
+    im = value.im[CORR_W-1] ? CORR_W'(-value.im) : CORR_W'(value.im);
+    if (re >= im) begin
+      pair_mag = (CORR_W + 1)'(re) + (CORR_W + 1)'(im >> 1);
+    end else begin
+      pair_mag = (CORR_W + 1)'(im) + (CORR_W + 1)'(re >> 1);
+    end
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,6 +290,7 @@ module mub_acq_ctrl
   logic                         cur_neg_r;
   logic                         prev_neg_r;
   logic         [SFD_PAIRS-2:0] hist_r;
+  logic         [SFD_PAIRS-2:0] weak_hist_r;
   logic                         hold_r;
   logic         [          1:0] miss_r;
   logic         [          3:0] upd_r;
@@ -319,7 +338,10 @@ module mub_acq_ctrl
   assign pair_neg   = (pair_num_r >= 8'(EST_PAIR)) && raw_dot_r5[2*REF_W];
   assign pair_b_neg = beta0_neg_r ^ !pair_num_r[0];
   assign hist_nxt   = {hist_r[SFD_PAIRS-2:0], pair_neg};
-  assign sfd_match  = (pair_num_r >= 8'(EST_PAIR)) && (agree >= 4'(SFD_MIN_AGREE));
+  // The eight SFD pairs must each keep at least half the track's level, so
+  // that the random and weaker correlations of a data section are refused
+  assign sfd_match  = (pair_num_r >= 8'(EST_PAIR)) && (agree >= 4'(SFD_MIN_AGREE))
+                    && (weak_hist_r == '0) && !raw_weak_r5;
   assign in_search  = state_r inside {ST_IDLE, ST_SEARCH, ST_CAND, ST_CONFIRM};
   assign pos_err    = (FRAC_W + 5)'(i_trk_pos) - (FRAC_W + 5)'(pos_r);
   assign pos_step   = POS_W'(PAIR_SAMPLES) <<< FRAC_W;
@@ -473,6 +495,8 @@ module mub_acq_ctrl
       cur_neg_r     <= 1'b0;
       prev_neg_r    <= 1'b0;
       hist_r        <= '0;
+      weak_hist_r   <= '1;
+      level_r       <= '0;
       hold_r        <= 1'b0;
       miss_r        <= '0;
       upd_r         <= '0;
@@ -625,6 +649,8 @@ module mub_acq_ctrl
                 cfg_latch_r      <= 1'b1;
                 pair_num_r       <= 8'd1;
                 hist_r           <= '0;
+                weak_hist_r      <= '1;
+                level_r          <= '0;
                 miss_r           <= '0;
                 cur_neg_r        <= 1'b0;
                 prev_neg_r       <= 1'b0;
@@ -698,6 +724,14 @@ module mub_acq_ctrl
               tl_r.b_neg      <= pair_b_neg;
               tl_r.est_start  <= pair_num_r == 8'(EST_PAIR);
               hist_r          <= hist_nxt[SFD_PAIRS-2:0];
+              weak_hist_r     <= {weak_hist_r[SFD_PAIRS-3:0], raw_weak_r5};
+              // Track level, a running mean over eight pairs
+              if (level_r == '0) begin
+                level_r <= raw_mag_r4;
+              end else begin
+                level_r <= level_r + (CORR_W + 1)'((signed'({1'b0, raw_mag_r4}) -
+                                                    signed'({1'b0, level_r})) >>> 3);
+              end
               cur_neg_r       <= pair_neg;
               if (pair_num_r == 8'(EST_PAIR)) begin
                 hold_r <= 1'b1;

@@ -150,6 +150,9 @@ module tb_mub_acq;
   frame_t frames      [MAX_FRAMES];
   int     num_frames;
   real    noise_sigma;
+  // Chip values of the preamble and of the SFD pairs in a synthetic frame
+  int     preamble_chip = 1;
+  int     sfd_chip = 1;
 
   function automatic void add_frame(longint start, real delay, real freq_hz, real amp, int n_rep,
                                     int blank_pair);
@@ -171,9 +174,9 @@ module tb_mub_acq;
     for (int k = 0; k < n_rep + SFD_PAIRS; k++) begin
       int sign;
       int alt;
-      sign = 1;
+      sign = (k >= n_rep) ? sfd_chip : preamble_chip;
       if (k >= n_rep && SFD_NEG[k-n_rep]) begin
-        sign = -1;
+        sign = -sign;
       end
       alt = (k % 2 == 0) ? 1 : -1;
       for (int c = 0; c < GOLAY_LEN; c++) begin
@@ -1146,6 +1149,31 @@ module tb_mub_acq;
                  acquired_count, timeout_count, first_pair_k);
         frames[weak_frame].active   = 1'b0;
         frames[strong_frame].active = 1'b0;
+      end
+
+      // SFD pairs at 0.4 of the preamble's amplitude are refused and the frame
+      // ends at the SFD time-out, SFD pairs at 0.7 are accepted
+      "sfd_level": begin
+        max_cycles      = 300000;
+        noise_sigma     = 2.0;
+        preamble_chip   = 10;
+        sfd_chip        = 4;
+        wait_clocks(2000);
+        begin
+          longint start;
+          start = start_after(1200);
+          // Pairs are not checked here, as the track runs on into the header
+          add_frame(start, 0.25, 100.0e3, 0.2, 16, -1);
+          wait_event(acquired_count, 1, 8000, "acquisition");
+          wait_event(timeout_count, 1, 30 * PAIR_SAMPLES / LANES, "SFD time-out");
+          check(sfd_count == 0, $sformatf("%0d SFDs on SFD pairs at 0.4", sfd_count));
+          frames[num_frames-1].active = 1'b0;
+        end
+        wait_clocks(3000);
+        clear_frame_record();
+        sfd_chip = 7;
+        run_frame(0.25, 100.0e3, 0.2, 16, -1, 0);
+        check(sfd_count == 1, $sformatf("%0d SFDs on SFD pairs at 0.7", sfd_count));
       end
 
       default: fail($sformatf("unknown test %s", test_name));
