@@ -621,11 +621,15 @@ integ_offset_limit_qam64_negative    36.1, 35.7          35.4, 35.1
 ===================================  ==================  ==================
 
 The last test lost about 0.7 dB. In copies of the present design with the
-weights left at the taps it gave 36.3 and 35.9 dB, with the amplitude at
-g = 1 34.5 and 34.6 dB, and with the edge rule replaced by a zero
-neighbour 35.6 and 35.1 dB, so the loss comes with the interpolation and
-its cause has not been found (section 10). On seed 2 the present design
-gave 35.1 and 34.8 dB, with no bit error.
+weights left at the taps it gave 36.3 and 35.9 dB, and with the amplitude
+at g = 1 34.5 and 34.6 dB. A probe in a copy of the bench (not committed)
+fitted each block's gain against the transmitted symbols. Scaled by that
+gain, the present design's symbols reach 37.2 dB against 36.9 dB with the
+weights at the taps, so the combining itself gained 0.3 dB. The loss is in
+sym.amp, whose error against the block's gain grew from 0.60 % to 0.95 %
+rms (up to 2.4 % over about 17 blocks), which costs about 0.7 dB at this
+SNR (section 10). On seed 2 the present design gave 35.1 and 34.8 dB,
+with no bit error.
 
 The following faults were each applied by hand to a copy of the RTL in the
 build folder and caught by the case named. They are deliberate test faults,
@@ -719,10 +723,13 @@ SFD reference left at the floor of the peak   frac_flip
   scale shows no such bias. The present design has not been measured in
   the BER bench.
 - At 25 dB per sample and -40 ppm (integ_offset_limit_qam64_negative) the
-  interpolated weights lower the symbol SNR by about 0.7 dB against fixed
-  weights (section 9), where the model of rake_weights.py predicts a gain.
-  Its cause has not been found. At -10 and 20 dB per sample the
-  integration tests of section 9 show no loss.
+  symbol SNR against the transmitted symbols fell by about 0.7 dB, because
+  sym.amp follows the gain less closely there (0.95 % rms against 0.60 %
+  with fixed weights) although the combining gained 0.3 dB (section 9). On
+  that channel the gain departs from the root of the weights' energy by
+  more than the 1.5 % of the unit test's model, and the ratio k follows
+  the remainder with its lag. At -10 and 20 dB per sample the integration
+  tests of section 9 show no loss.
 - a_small_motion states the estimate's limit on the motion per pair (under
   24/64 sample), which acquisition does not promise on a false track. It
   fires on a track that acquisition takes on a data section
