@@ -316,9 +316,10 @@ answer was 0.6 to 0.8 of the a peak's over pairs 1 to 3, noise included.
 The track loaded an offset about 730 kHz from the true one, under which
 the a peak fell below the threshold, and it found the SFD half a pair late
 (header invalid, timestamp 1,028 ns late). The frame fails the same way
-with the present acquisition RTL. A rule that ends the frame when the
-sample one segment ahead is over twice the own peak was tried on that
-frame, did not end the track and was not kept. No fix is in the design.
+with the acquisition RTL of ef80fc3. The SFD level check of section 6 came
+later and was not run on that frame. A rule that ends the frame when the
+sample one segment ahead is over twice the own peak was tried on it, did
+not end the track and was not kept. No fix is in the design.
 Four frames of the same runs that carried SHORT_EST were not analysed.
 
 On a data section the SFD search is more exposed than on noise. Every
