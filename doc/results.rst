@@ -39,9 +39,9 @@ B's port. The timestamp error is the trailer's RX timestamp less this
 time. The make targets also print a score against the centre of the held
 sample, half a sample (500.8 ps) later, which decides nothing.
 
-The full timestamp runs below were made before the sidelobe check of the
-channel estimate (test plan, section 6) was added to tb_targets. Their
-short versions in make test run with it.
+The timestamp runs of section 3 were made with the sidelobe check of the
+channel estimate (test plan, section 6), which tb_targets applies to every
+single-path frame without a flag.
 
 2 Summary
 =========
@@ -54,15 +54,16 @@ frames (section 4).
 ===========================  =======  ========  ===================  ======  ===
 Target                       Limit    Measured  Make target          Frames  Met
 ===========================  =======  ========  ===================  ======  ===
-Timestamp RMS, one path      100 ps   44.6 ps   target-ts            300     yes
-Timestamp p95, multipath     300 ps   204.8 ps  target-ts-multipath  300     yes
+Timestamp RMS, one path      100 ps   46.3 ps   target-ts            300     yes
+Timestamp p95, multipath     300 ps   210.5 ps  target-ts-multipath  300     yes
 BER 1e-3, QPSK, RTL loss     0.5 dB   0.00 dB   target-ber           288     yes
 BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.11 dB   target-ber           288     yes
 ===========================  =======  ========  ===================  ======  ===
 
-The timestamp figures were measured on 2026-12-20 from 12:10 to 12:55 UTC
-on commit e58a0a4, which holds the final acquisition and first-path RTL
-(the later rake changes do not reach the timestamp). The BER figures were
+The timestamp figures were measured on 2026-12-20 from 19:03 to 19:18 UTC
+on commit 5ede85d, which holds the final first-path RTL. On that commit
+make target-ts-multipath reports failed runs, because three of its frames
+carry a SHORT_EST flag (section 3.2). The BER figures were
 measured from 11:20 to 12:21 UTC on the working tree at commit 90adc78
 with the estimate readout added (section 4). The machine was shared with
 other runs, so the wall-clock times are long.
@@ -90,18 +91,16 @@ Scoring                   dv/scripts/ts_score.py --check rms --frames 300
 ========================  =================================================
 
 The results are given in the following table. All 300 frames were
-delivered with a valid timestamp. The runs were made 4 in parallel.
+delivered with a valid timestamp. The runs were made 2 in parallel.
 
 ==========  ==========  ==========
 Mean        RMS         p95
 ==========  ==========  ==========
-+5.1 ps     44.6 ps     83.4 ps
+-1.7 ps     46.3 ps     93.9 ps
 ==========  ==========  ==========
 
-The error is mostly noise. An analysis of earlier runs found a
-drift-dependent bias of about +30 to -10 ps across the clock-offset range,
-because the first-path unit's bias table does not model the path's spread
-during the estimate. It has not been measured again on this RTL.
+The error is mostly noise. Its mean at fixed clock offsets is given in
+section 3.3.
 
 3.2 First path 6 dB below and 10 ns ahead of the strongest
 -----------------------------------------------------------
@@ -111,19 +110,77 @@ that the channel has a first path and, 10 ns later, a path 6 dB stronger,
 each with a random phase and together of unit power. The -15 dB per-sample
 SNR refers to the total received power. The 300 frames are 30 runs of 10
 (seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300,
-and were run 4 in parallel. The results are given in the following table.
+and were run one at a time. The results are given in the following table.
 
 ==========  ==========  ==========  ==================
 Mean        RMS         p95         Largest error
 ==========  ==========  ==========  ==================
-+4.1 ps     96.1 ps     204.8 ps    354.7 ps
+-2.0 ps     99.9 ps     210.5 ps    354.7 ps
 ==========  ==========  ==========  ==================
 
-Every frame was timed on its first path. The first-path search passes two
+Every frame was timed on its first path. In three runs (seeds 2012, 2019
+and 2021, B at -8 to -17 ppm) one frame each carried a SHORT_EST flag, an
+SFD found early, which the testbench counts as an error, so the make
+target reports failed runs. These frames still had a valid timestamp and
+are scored. The flag comes from the estimate, which the first-path unit
+does not drive, and the same seeds ran without it on commit 69a2849
+(mean +2.0 ps, RMS 95.5 ps, p95 185.5 ps, largest error 354.7 ps). The first-path search passes two
 adjacent bins when their sum exceeds 2.25 times the threshold (first-path
 unit description, section 2), which finds a first path that sits just
 under the threshold in one of its two bins. Before that rule 2 of 300
 frames were timed on the strongest path, 10 ns late.
+
+3.3 Fixed clock offsets
+-----------------------
+
+make target-ts-offset sends 100 frames at each of three fixed pairs of
+clock offsets, with the conditions of section 3.1 otherwise. Each pair is
+10 runs of 10 frames on seeds 4001 to 4010, so the pairs draw the same
+channel and noise sequences. Each pair is scored alone with ts_score.py
+--check rms --frames 100, which also prints the standard error of the
+mean. The results are given in the following table, first on commit
+69a2849 (the first-path unit before the changes below) and then on commit
+5ede85d. The runs were made 2 in parallel.
+
+============  =======  =================  ========  ========  ===========================
+A, B (ppm)    Commit   Mean (standard     RMS       p95       Runs failed
+                       error)
+============  =======  =================  ========  ========  ===========================
+-20, +20      69a2849  -20.3 (6.0) ps     63.3 ps   127.4 ps  none
+0, 0          69a2849  +3.5 (4.5) ps      45.1 ps   80.9 ps   none
++20, -20      69a2849  +10,296 ps         102.8 ns  122.1 ps  seed 4004, SHORT_EST
+-20, +20      5ede85d  +6.9 (4.9) ps      49.1 ps   102.5 ps  none
+0, 0          5ede85d  +4.9 (4.1) ps      40.6 ps   74.1 ps   none
++20, -20      5ede85d  -2.9 (5.2) ps      51.6 ps   96.8 ps   seeds 4005 and 4007,
+                                                              SHORT_EST
+============  =======  =================  ========  ========  ===========================
+
+On 69a2849 one frame at +20, -20 ppm (seed 4010, frame 5) was timed about
+half a pair late, because acquisition had confirmed the a correlator's
+answer to the b segment (acquisition unit description, section 9). Without
+it the other 99 frames gave +11.7 (5.8) ps, an RMS of 59.0 ps and a p95 of
+122.1 ps. The frame was timed correctly on 5ede85d. The target fails on
+both commits because of the SHORT_EST runs, and their frames are scored.
+
+On 69a2849 the mean moved by 32 ps between the outer pairs (without the
+late frame), against a standard error of the difference of about 8 ps. Two causes were found.
+The timestamp applied the drift from the mean correlation peak of the
+estimate, while the path is seen at the mean time of each segment's
+chips, a fixed 511 samples of B's clock earlier. That put the timestamp
+511 d samples early at a clock offset d of B against A, -20 ps at
++40 ppm. The path also moves by about 0.65 sample during the 8-pair
+estimate at 40 ppm, and in most frames the estimate unit steps a bin
+before the last group. The bias table, made for a path that stays put,
+reads this uneven spread with a mean error of about 10 ps in the
+direction of the drift and an error that depends on the sample fraction.
+Commit 5ede85d takes the drift from the mean chip time and adds a
+correction from a second table generated from the same pulse model
+(first-path unit description, section 3). The run on commit 4ad33c8 with
+the first-path files of 5ede85d isolates that change, because it gave the
+same 100 frames at 0, 0 ppm as 69a2849. Its means were -0.5 (4.9),
++3.5 (4.5) and -1.1 (5.3) ps (99 frames, without the late frame above),
+with RMS errors of 48.8, 45.1 and 52.5 ps. The RMS at the outer pairs
+stays 4 to 11 ps over that at 0 ppm in these runs.
 
 4 Bit error rate
 ================
@@ -280,8 +337,14 @@ than 20. On the RTL of 11:18 both passed, with 86 RTL errors against 133
 
 The following are open for the measured targets.
 
-* The timestamp can keep a drift-dependent bias of about +30 to -10 ps
-  across +-20 ppm (section 3.1).
+* make target-ts-offset and make target-ts-multipath report failed runs
+  on commit 5ede85d, because frames at up to 40 ppm between the devices
+  carry a SHORT_EST flag from the estimate (sections 3.2 and 3.3). The
+  timestamps of these frames are valid and scored.
+* The first-path spread correction covers a spread of up to 1.5 samples
+  with at most one bin step in the estimate (first-path unit
+  description, section 5). Frames with more steps, such as N_cir 64 at
+  40 ppm, keep a bias that depends on the sample fraction.
 * The 16-QAM BER curves of both receivers flatten between 12 and 13 dB, so
   the 16-QAM crossing depends on the point spacing (section 4.3).
 * The full runs of the targets are not part of CI. Their short versions
