@@ -39,6 +39,7 @@ SIGMA = math.sqrt(math.log(2.0)) / (2.0 * math.pi * CUTOFF_GHZ) / SAMPLE_NS
 OUT = Path(__file__).with_name("mub_fp_bias_pkg.sv")
 
 SPREAD_WIDTHS = 13
+SPREAD_ROWS = 16
 SPREAD_SHARES = 4
 SPREAD_LAGS = 32
 SPREAD_BITS = 6
@@ -140,10 +141,11 @@ def main():
     blocks = []
     for side in range(2):
         widths = []
-        for width in range(SPREAD_WIDTHS):
+        for width in range(SPREAD_ROWS):
             shares = []
             for share in range(SPREAD_SHARES):
-                entries = ", ".join(f"{v:3d}" for v in spread[(side, width, share)])
+                row = spread.get((side, width, share), [0] * SPREAD_LAGS)
+                entries = ", ".join(f"{v:3d}" for v in row)
                 shares.append(f"          '{{{entries}}}")
             widths.append("        '{\n" + ",\n".join(shares) + "\n        }")
         blocks.append("      '{\n" + ",\n".join(widths) + "\n      }")
@@ -158,6 +160,7 @@ def main():
         "",
         f"  localparam int BIAS_ENTRIES = {ENTRIES};",
         f"  localparam int SPREAD_WIDTHS = {SPREAD_WIDTHS};",
+        f"  localparam int SPREAD_ROWS = {SPREAD_ROWS};",
         f"  localparam int SPREAD_SHARES = {SPREAD_SHARES};",
         f"  localparam int SPREAD_LAGS = {SPREAD_LAGS};",
         "",
@@ -167,9 +170,10 @@ def main():
         "  };",
         "",
         "  // Timestamp correction of a spread path, 1/64 sample, indexed by drift",
-        "  // sign (0 for positive), spread width, stepped share and lag level",
+        "  // sign (0 for positive), spread width, stepped share and lag level.",
+        "  // Widths from SPREAD_WIDTHS on are zero, so every 4-bit index is defined.",
         f"  localparam logic signed [{SPREAD_BITS - 1}:0] SPREAD_TABLE"
-        "[2][SPREAD_WIDTHS][SPREAD_SHARES][SPREAD_LAGS] = '{",
+        "[2][SPREAD_ROWS][SPREAD_SHARES][SPREAD_LAGS] = '{",
         ",\n".join(blocks),
         "  };",
         "",
