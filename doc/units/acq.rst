@@ -333,6 +333,12 @@ the data section, each giving a trailer-only packet. With the check it
 found none in the 80 tracks of one run (seed 1). The probability of a
 false SFD on data was not measured further.
 
+At -15 dB per sample the confirmation can miss the detected path's next
+a peak, and the search then confirms two pairs later. With 16 preamble
+pairs and N_cir 8 the estimate is then cut short by the SFD. This was seen
+in frame 5 of target-ts-multipath seed 2012 (RTL 5ede85d), with the
+detection on the right peak and no restart.
+
 The look-back keeps the largest detected sample since it was last
 replaced. When that sample is 13 clocks old, the next detected sample
 replaces it even if smaller, so a smaller path just after the held one
