@@ -9,7 +9,8 @@ The microarchitecture was reviewed against the requirements before design
 work began, by working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
 budgets. A second review of the plan added six cases, and the channel
-estimate readout added later was reviewed the same way. Each finding below
+estimate readout added later was reviewed the same way. A code review of
+the design before release added three cases (section 5). Each finding below
 gives the failing case, its severity, the fix now in the design and the
 test or run that covers it. Test names are entries of the lists in
 dv/tests/ and run with ``make test-sim TESTS=name``.
@@ -230,8 +231,8 @@ banks. Its cases are given in the following table.
      - An estimate stopped before its first pair leaves the banks of an
        earlier frame, which would be read as this frame's estimate.
      - Medium
-     - CIR_INFO.VALID is set only for an estimate of at least one pair,
-       and CIR_INFO.GROUP marks an estimate read from the group bank.
+     - CIR_INFO.VALID is set only for an estimate of at least one folded
+       group (case C3 of section 5).
      - ctrl_cir_readout, cir_readout
    * - E5
      - APB accesses were specified without wait states, so a master or a
@@ -242,3 +243,61 @@ banks. Its cases are given in the following table.
        its wait.
      - host_cir, make formal (apb)
 
+5 Cases of the code review before release
+=========================================
+
+The code review of the landed design found the cases given in the
+following table. C1 concerns every memory, C2 acquisition and C3 the
+channel estimate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A read and a write of one address in one clock of a mub_ram_1r1w
+       instance. The macro returns an undefined word and the flop build
+       the old word, so the two builds could differ with no check
+       failing. The same undefined read was the source of the
+       elaboration check's warnings on RAM read data.
+     - Medium
+     - The wrapper asserts in both builds and every instance that no
+       read meets the write address. A unit that needs the new word
+       bypasses it in its own logic, and one that does not use the read
+       data holds its read enable low. No instance needed either, and
+       the estimate banks assert their own access spacing. The
+       elaboration check reads the macros as black boxes.
+     - ram_traffic, ram_collision_flops, ram_collision_macro, and every
+       test list, in which the assertion is active
+   * - C2
+     - Device B listens in continuous mode after a rate-0 frame whose
+       header fails its HCS. A track on the failed frame's data section
+       that lies within 4 samples of the next preamble's a peak runs
+       into that preamble with the old pair count, and the good frame
+       is lost. At a low detection threshold tracks on the data section
+       also gave false SFDs and trailer-only packets.
+     - Medium
+     - A new preamble whose peak lands on the tracked peak ends the
+       track (own peak over 32 times the threshold after one under 4
+       times). An SFD is accepted only when each of its eight pairs
+       keeps at least half the track's running level.
+     - acq_capture_aligned, acq_hdr_gap, acq_sfd_level, top_rx_hdr_gap,
+       top_rx_hdr_gap_low
+   * - C3
+     - The receiver is armed late and the SFD stops the estimate after 1
+       or 2 pairs, before the first two-pair group is folded. The open
+       group went to the first-path unit, the rake fingers and the
+       register port, and its a and b cross terms do not cancel (8 to
+       11 dB over the sidelobe bound at the top level).
+     - Medium
+     - The open group is never read out. Such a frame gets an empty
+       estimate, as a stop at the first pair does: SHORT_EST and
+       TS_INVALID, the rake's single default finger and CIR_INFO.VALID
+       clear. CIR_INFO.GROUP is removed and its bit is reserved.
+     - cir_early_sfd_golay, cir_early_sfd, top_rx_short_est,
+       top_rx_short_est_group, ctrl_cir_readout
