@@ -41,9 +41,10 @@ RATE5_FRAMES     ?= 30
 RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeout $(TARGET_TIMEOUT)
 
 .PHONY: targets target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset \
-        target-rate5
+        target-rate5 target-rate5-model
 
-targets: target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset target-rate5
+targets: target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset target-rate5 \
+         target-rate5-model
 
 # ------------------------------------------------------------------------------
 # Timestamp error
@@ -153,3 +154,9 @@ target-rate5:
 	  status=$$?; cat $(TARGET_BUILD)/rate5/float.log; exit $$status
 	$(PYTHON) dv/scripts/ber_frames.py $(TARGET_BUILD)/rate5/target_rate5_*/float.csv
 	@test "$$(cat $(TARGET_BUILD)/rate5/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
+
+# Rate-5 frame errors of the converters in the model, at several transmit scales
+target-rate5-model:
+	$(PYTHON) dv/scripts/dac_floor.py --frames 20000 --gains 32,36,40,44,48
+	$(PYTHON) dv/scripts/dac_floor.py --chain --frames 300 --gains 40 --amp-db 3,0
+	$(PYTHON) dv/scripts/dac_floor.py --chain --frames 300 --gains 36,44 --amp-db 3

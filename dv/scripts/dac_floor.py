@@ -18,7 +18,9 @@ and phase), the amplifier gain and the 6-bit ADC (rounding, clipping at
 -32 and +31). The receiver then knows the path exactly, combines the
 samples of each chip with maximal-ratio weights and despreads the MCIDS
 blocks, so the errors are those of the converters and of the pulse's
-inter-chip interference.
+inter-chip interference. Because few frames fail, the chain also counts
+near misses, frames in which some rail value lies within a tenth of the
+half level spacing (about 2 of the scale of 128) of a decision threshold.
 """
 
 import argparse
@@ -55,10 +57,18 @@ def dac(y, gain, variant):
     return scaled
 
 
+THRESHOLDS = (LEVELS[1:] + LEVELS[:-1]) / 2.0
+NEAR_MISS = 0.1 * 19.5
+
+
 def decide(values):
     """Nearest level of every rail value."""
-    thresholds = (LEVELS[1:] + LEVELS[:-1]) / 2.0
-    return LEVELS[np.searchsorted(thresholds, values)]
+    return LEVELS[np.searchsorted(THRESHOLDS, values)]
+
+
+def threshold_distance(values):
+    """Distance of every rail value from its nearest decision threshold."""
+    return np.min(np.abs(values[..., None] - THRESHOLDS), axis=-1)
 
 
 def failed_frames(rng, frames, gain, variants):
@@ -116,9 +126,9 @@ def chain_frame(rng, v, gain_db):
 
 
 def chain_failed(rng, frames, gain, gain_db):
-    """Failed frames of the whole converter chain over random frames."""
+    """Failed frames and near misses of the whole converter chain."""
     matrix = codeset_matrix().astype(np.float64)
-    failed = 0
+    failed = near = 0
     for _ in range(frames):
         bits = rng.integers(0, 2, BLOCKS * RATE.bits_per_block, dtype=np.uint8)
         re, im = map_bits(bits, RATE.bits_per_symbol)
@@ -129,21 +139,23 @@ def chain_failed(rng, frames, gain, gain_db):
         back = chain_frame(rng, v, gain_db) @ matrix / 64.0 * 4096.0 / gain
         wrong = ((decide(back.real) != sent_re) | (decide(back.imag) != sent_im))
         failed += int(wrong.reshape(-1)[:SYMBOLS].any())
-    return failed
+        closest = np.minimum(threshold_distance(back.real), threshold_distance(back.imag))
+        near += int(closest.reshape(-1)[:SYMBOLS].min() < NEAR_MISS)
+    return failed, near
 
 
 def run_chain(args):
     amplifier = [float(text) for text in args.amp_db.split(",")]
     print(f"rate code 5, DAC, analog path and ADC, {args.frames} frames per setting")
-    print(f"  {'G_1':>4}  " + "  ".join(f"{f'amplifier {db:+.0f} dB':>20s}" for db in amplifier))
+    print("  failed frames and near misses (a rail within 0.1 of the half spacing of a threshold)")
+    print(f"  {'G_1':>4}  " + "  ".join(f"{f'amplifier {db:+.0f} dB':>24s}" for db in amplifier))
     for gain in (int(text) for text in args.gains.split(",")):
         cells = []
         for gain_db in amplifier:
             rng = np.random.default_rng([args.seed, gain, round(10 * gain_db) + 1000])
-            failed = chain_failed(rng, args.frames, gain, gain_db)
-            text = (f"{failed} ({failed / args.frames:.1e})" if failed
-                    else f"0 (< {3.0 / args.frames:.0e})")
-            cells.append(f"{text:>20s}")
+            failed, near = chain_failed(rng, args.frames, gain, gain_db)
+            text = f"{failed} failed, {near} near"
+            cells.append(f"{text:>24s}")
         print(f"  {gain:4d}  " + "  ".join(cells))
     return 0
 
