@@ -58,15 +58,19 @@ Timestamp RMS, one path      100 ps   46.3 ps   target-ts            300     yes
 Timestamp p95, multipath     300 ps   210.5 ps  target-ts-multipath  300     yes
 BER 1e-3, QPSK, RTL loss     0.5 dB   0.00 dB   target-ber           288     yes
 BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.11 dB   target-ber           288     yes
+BER QPSK, A +20, B -20 ppm   0.5 dB   0.09 dB   target-ber-offset    128     yes
+BER 16-QAM, A +20, B -20     0.5 dB   0.10 dB   target-ber-offset    160     yes
+BER QPSK, A -20, B +20 ppm   0.5 dB   0.08 dB   target-ber-offset    128     yes
 ===========================  =======  ========  ===================  ======  ===
 
 The timestamp figures were measured on 2026-12-20 from 19:03 to 19:18 UTC
 on commit 5ede85d, which holds the final first-path RTL. On that commit
 make target-ts-multipath reports failed runs, because three of its frames
-carry a SHORT_EST flag (section 3.2). The BER figures were
-measured from 11:20 to 12:21 UTC on the working tree at commit 90adc78
-with the estimate readout added (section 4). The machine was shared with
-other runs, so the wall-clock times are long.
+carry a SHORT_EST flag (section 3.2). The 0 ppm BER figures
+were measured from 11:20 to 12:21 UTC on the working tree at commit
+90adc78 with the estimate readout added, and the BER figures at the
+clock-offset limit from 18:41 to 19:24 UTC on commit 73f881c (section 4).
+The machine was shared with other runs, so the wall-clock times are long.
 
 3 Timestamp error
 =================
@@ -191,12 +195,13 @@ stays 4 to 11 ps over that at 0 ppm in these runs.
 The RTL and the floating-point receiver decode the same frames. For every
 frame the testbench records the ADC samples that device B receives, with
 their device time, in frame_<n>.adc of the run's folder, and the frame's
-RTL bit errors, noise variance and amplifier gain in frames.csv, with the
-payload in payload.hex. The float receiver (dv/scripts/ber_float.py) then
-decodes exactly those samples, so both receivers see the same taps,
-delay, noise, amplifier gain and ADC rounding. The records of a full run
-take about 2.1 GB in the build folder. The conditions of target-ber are
-given in the following table.
+RTL bit errors, noise variance, amplifier gain, clock offsets and carrier
+ratio in frames.csv, with the payload in payload.hex (payload_<k>.hex for
+runs with several vector sets). The float receiver
+(dv/scripts/ber_float.py) then decodes exactly those samples, so both
+receivers see the same taps, delay, noise, amplifier gain and ADC
+rounding. The records of a full run take about 2.1 GB in the build folder.
+The conditions of target-ber are given in the following table.
 
 ========================  =================================================
 Condition                 Value
@@ -232,7 +237,7 @@ noise added to the recorded samples, so that the noise at the ADC rises by
 amplifier gain, which the testbench records. On the same frames, the RTL
 meets the target at a point when its bit errors do not exceed those of
 this second decode. This one-point form decides the short runs of
-section 4.4.
+section 4.5.
 
 4.2 Floating-point receiver
 ---------------------------
@@ -253,8 +258,16 @@ Pair timing       peak of abs(C_a[n])^2 + abs(C_b[n + 1024])^2 summed over
 SFD               pair-to-pair products of C_a at the peak, matched to the
                   preamble and SFD signs
 Carrier offset    pair-to-pair phase step over 12 preamble and the 8 SFD
-                  pairs, refined by a straight-line fit of the phases,
+                  pairs, unwrapped to the cycle nearest twice the a-to-b
+                  step, refined by a straight-line fit of the phases and
                   removed from the samples
+Sampling drift    -f / carrier ratio from the carrier offset f in cycles
+                  per sample (design description, section 3.5). The record
+                  is resampled onto A's sample grid by a 32-tap
+                  Kaiser-windowed sinc and acquired again. A straight line
+                  through the pilot loop's phase over the whole frame then
+                  corrects f, and the frame is decoded once more when the
+                  drift moves its end by more than 0.02 sample
 Estimate          1,024 bins of C_a and sign-corrected C_b over 8 pairs,
                   the last ending one pair before the SFD
 Fingers           the 16 strongest bins, one sample per chip each
@@ -267,14 +280,23 @@ Back end          CCDM inverse through the transpose, max-log LLRs,
 ================  ==========================================================
 
 The float receiver takes no timing, tap or carrier value from the
-testbench. It knows N_rep, as the RTL does from its active bank. Unlike
-the RTL it works offline: the pair timing comes from every pair of the
-record and the carrier offset also from the SFD pairs, where the RTL
-acquires on the first pairs and refines as they arrive. Its loop gains are
-its own choice. The 0.5 dB therefore holds the RTL's word lengths, its
-acquisition schedule and its loop settings together against these
-choices. The second decode of section 4.1 uses the testbench's noise
+testbench. It knows N_rep and the carrier ratio, as the RTL does from its
+active bank. Unlike the RTL it works offline: the pair timing comes from
+every pair of the record and the carrier offset also from the SFD pairs,
+where the RTL acquires on the first pairs and refines as they arrive. Its
+loop gains are its own choice. The 0.5 dB therefore holds the RTL's word
+lengths, its acquisition schedule and its loop settings together against
+these choices. The second decode of section 4.1 uses the testbench's noise
 variance and amplifier gain only to size the added noise.
+
+The pair-to-pair step alone wraps beyond half a cycle per pair, which is
+about 30 ppm between the devices at a carrier ratio of 8, and the
+resampling and drift steps were added for the runs at the clock-offset
+limit. The 0 ppm figures of section 4.3 were measured before both. The
+model's tests (dv/model/tests/test_rx_drift.py) require the drift found at
+0 ppm to stay below 1e-7, which moves a 1,500-octet frame's end by less
+than 0.03 sample, the drift at 40 ppm to be found within 1e-7 and the
+unwrapped carrier within 2e-5 radian per sample.
 
 4.3 Results
 -----------
@@ -320,7 +342,82 @@ errors than the float receiver with the noise raised by 0.5 dB. The
 16-QAM curves of both receivers flatten between 12 and 13 dB, so its
 interpolated points depend more on the point spacing than the QPSK ones.
 
-4.4 Short runs
+4.4 Results at the clock-offset limit
+-------------------------------------
+
+target-ber-offset repeats the measurement with device A at +20 ppm and
+device B at -20 ppm for both mappings, and with A at -20 ppm and B at
++20 ppm for QPSK. The chips then move by about 12 samples over a
+1,500-octet QPSK frame and 7 over a 16-QAM frame, and the carrier offset
+is 40 ppm at a carrier ratio of 8 (319.5 kHz). Its conditions differ from
+those of section 4.1 as given in the following table.
+
+========================  =================================================
+Condition                 Value
+========================  =================================================
+Frames                    32 per point, as 4 runs of 8 (seeds 11001 to
+                          11034 for QPSK and 12001 to 12044 for 16-QAM at
+                          A +20 ppm, 11501 to 11534 for QPSK at A -20 ppm)
+Bits per point            384,000
+Points, QPSK              7.5 to 9.0 dB Eb/N0 in steps of 0.5 dB
+Points, 16-QAM            11.5 to 13.5 dB Eb/N0 in steps of 0.5 dB
+Clock offsets             A +20 ppm and B -20 ppm, or A -20 ppm and B
+                          +20 ppm
+Scoring                   dv/scripts/ber_compare.py --conditions
+                          qpsk:20:-20,16qam:20:-20,qpsk:-20:20
+========================  =================================================
+
+The run (make target-ber-offset) took 43 minutes of wall-clock time from
+18:41 UTC on a snapshot of commit 73f881c (rake unit as in 94d74e3), with
+3 simulations and then 3 float decodes in parallel. All 52 runs passed,
+every frame of both receivers was delivered with a good header, and the
+amplifier gain was still from the first estimate pair to the end of every
+frame. The float receiver found the drift between the devices within
+0.1 ppm of 40 ppm on every frame. The points are given in the following
+table, whose last column is the float receiver on the same samples with
+the noise raised by 0.5 dB.
+
+=======  =======  ======  ======  ========  ======  ========  ==============
+A, B     Mapping  Eb/N0   RTL     RTL BER   Float   Float     Float errors,
+(ppm)                     errors            errors  BER       noise +0.5 dB
+=======  =======  ======  ======  ========  ======  ========  ==============
++20,-20  QPSK     7.5     1,040   2.71e-3   966     2.52e-3   1,592
++20,-20  QPSK     8.0     601     1.57e-3   537     1.40e-3   898
++20,-20  QPSK     8.5     329     8.57e-4   294     7.66e-4   520
++20,-20  QPSK     9.0     181     4.71e-4   160     4.17e-4   319
++20,-20  16-QAM   11.5    951     2.48e-3   845     2.20e-3   1,312
++20,-20  16-QAM   12.0    631     1.64e-3   537     1.40e-3   795
++20,-20  16-QAM   12.5    341     8.88e-4   311     8.10e-4   496
++20,-20  16-QAM   13.0    264     6.87e-4   245     6.38e-4   371
++20,-20  16-QAM   13.5    118     3.07e-4   95      2.47e-4   179
+-20,+20  QPSK     7.5     969     2.52e-3   892     2.32e-3   1,492
+-20,+20  QPSK     8.0     554     1.44e-3   491     1.28e-3   835
+-20,+20  QPSK     8.5     323     8.41e-4   304     7.92e-4   511
+-20,+20  QPSK     9.0     162     4.22e-4   149     3.88e-4   282
+=======  =======  ======  ======  ========  ======  ========  ==============
+
+The points at a BER of 1e-3 and the outcome are given in the following
+table.
+
+=======  =======  ========  ========  ==========  ===================  ===
+A, B     Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
+(ppm)
+=======  =======  ========  ========  ==========  ===================  ===
++20,-20  QPSK     8.28 dB   8.37 dB   +0.09 dB    +0.06 to +0.14 dB    yes
++20,-20  16-QAM   12.31 dB  12.40 dB  +0.10 dB    +0.05 to +0.15 dB    yes
+-20,+20  QPSK     8.26 dB   8.34 dB   +0.08 dB    +0.04 to +0.13 dB    yes
+=======  =======  ========  ========  ==========  ===================  ===
+
+All three rows meet the target at the first attempt, and at every point
+the RTL made fewer bit errors than the float receiver with the noise
+raised by 0.5 dB. The float receiver's crossings lie within 0.15 dB of
+its 0 ppm crossings of section 4.3, so its drift tracking costs it no
+measurable loss. 416 frames were decoded by each receiver, 32 per point,
+which puts 200 to 1,000 bit errors into the points around 1e-3.
+The rake unit's final RTL (bf9e264) differs from the measured one in
+pipeline timing only, and on it the short run of section 4.5 was made.
+
+4.5 Short runs
 --------------
 
 The entries targets_ber_qpsk_short and targets_ber_16qam_short of
@@ -332,7 +429,133 @@ receiver with the noise raised by 0.5 dB, or when the latter are fewer
 than 20. On the RTL of 11:18 both passed, with 86 RTL errors against 133
 (QPSK) and 84 against 133 (16-QAM).
 
-5 Known issues
+targets_ber_offset_short applies the same rule to 3 QPSK frames at 7.5 dB
+with device A at +20 ppm and device B at -20 ppm (test plan, section 7).
+
+5 Rate code 5 on an ideal channel
+=================================
+
+5.1 Method
+----------
+
+target-rate5 sends 1,350 frames at rate code 5 (64-QAM) as 45 runs of 30
+(seeds 10001 to 10045), every frame with its own 1,500-octet payload and
+no MAC header. Frame k of the run with seed s carries the payload of
+gen_tx_vectors.py --seed 64 s + k. The channel is one path with a delay
+uniform in 20 to 30 ns and a random phase, without noise, and both devices
+run at 0 ppm. The float receiver decodes every recorded frame once
+(ber_float.py --no-margin), and dv/scripts/ber_frames.py compares the two
+receivers frame by frame. A frame fails when its header is lost or its
+CRC-32 fails. The model row of section 5.2 is the reference model's
+decode of each frame's DAC samples (model_decode of gen_tx_vectors.py),
+which holds the DAC's rounding and saturation and nothing of the analog
+path.
+
+B's AGC settled at +3 dB on 1,346 frames and at +2 dB on 4. In frame 13
+of seed 10001 (+3 dB) the payload reaches the ADC at 8.4 steps RMS per
+rail, and 5e-4 of the payload's rail samples sit at -32 or +31.
+
+5.2 Results
+-----------
+
+The run was made from 17:14 to 18:59 UTC on the RTL of commit 34f9121
+(rake unit as in aafb42c), with the float decodes at low priority after
+18:40. The failed frames are given in the following table, with 95 %
+intervals (Wilson).
+
+==================================  ======  ==================  ==================
+Receiver                            Failed  Frame error rate    95 % interval
+==================================  ======  ==================  ==================
+RTL                                 19      1.4e-2              0.9e-2 to 2.2e-2
+Float receiver, same ADC samples    9       6.7e-3              3.5e-3 to 1.3e-2
+Reference model, DAC samples        0       0                   0 to 2.8e-3
+==================================  ======  ==================  ==================
+
+Both receivers fail 8 frames, the RTL alone 11 and the float receiver
+alone 1. Every failure is a CRC-32 error with one to four wrong payload
+bits, and no header was lost.
+
+5.3 Cause of the RTL's extra failures
+-------------------------------------
+
+The float receiver decodes 11 of the 19 frames that the RTL fails, so the
+RTL is at fault in these. In 17 of the 19 the RTL's wrong bit is the
+payload bit with the smallest float soft value of the frame, and all 19
+lie among the 636 frames whose smallest float soft value, relative to the
+frame's median, is lowest. In the 11 frames that only the RTL fails, that
+ratio is 0.8 to 20 %. The RTL therefore errs where the converters have
+already brought a symbol near a decision boundary, with a larger error of
+its own than the float receiver's.
+
+The RTL's symbols at the receive back end's input were traced on frames 13
+and 19 of seed 10001. The 64-QAM symbols sit about 1.2 % too far out
+against the amplitude reference sym.amp (mean block scale 0.988 over 84
+blocks), which moves the decision thresholds inward by 0.5 to 1.5
+constellation units (levels 20, 59, 99 and 138). Frame 19 fails by this
+bias alone, and frame 13 also needs the RTL's remaining difference from
+the float receiver's symbols (0.45 to 0.51 RMS per rail, against about 4.3
+RMS of converter distortion in both). The receive back end's demapper and
+the front end's rounding were checked on the same frames and change no
+bit. sym.amp is near 4,400 at rate code 5, so the truncations in the
+amplitude path of the rake unit (under one output unit) do not explain
+the bias, and its cause has not been found (rake unit description, known
+issues).
+
+5.4 Converter floor
+-------------------
+
+The float receiver's failures come from the converters. The reference
+model decodes every frame of the run from its DAC samples, so most of the
+floor arises after the DAC: in the 6-bit ADC's rounding and clipping at
+the amplifier gain that the AGC sets on the preamble, and in the analog
+path's inter-chip interference. dv/scripts/dac_floor.py (make
+target-rate5-model) gives the frame error rate of random 1,500-octet
+frames from the DAC alone, for several transmit scales G_1 in place of the
+specified 40 (air interface specification, section 7.3), with an ideal
+receiver that inverts the codeset exactly. Its results (20,000 frames per
+scale) are given in the following table.
+
+=====  ==================  ==================  ==================
+G_1    Rounding and        Rounding only       Saturation only
+       saturation
+=====  ==================  ==================  ==================
+32     981 (4.9e-2)        981 (4.9e-2)        0 (< 1e-4)
+36     75 (3.7e-3)         75 (3.7e-3)         0 (< 1e-4)
+40     11 (5.5e-4)         6 (3.0e-4)          0 (< 1e-4)
+44     29 (1.4e-3)         0 (< 1e-4)          0 (< 1e-4)
+48     141 (7.0e-3)        0 (< 1e-4)          2 (1e-4)
+=====  ==================  ==================  ==================
+
+The specified scale is the best of those tried for the DAC alone. Its
+rate of 5.5e-4 (about one frame in 1,800) lies below the one frame in 450
+that the air interface specification, section 11, gives for the DAC. With
+--chain the script adds a model of the testbench's analog path (one path
+at a random fractional delay and phase), the amplifier and the ADC, and a
+receiver that knows the path. Because few frames fail, it also counts near
+misses, frames with a rail value within a tenth of the half level spacing
+of a threshold. Its results (300 frames per setting) are given in the
+following table.
+
+=====  =========  ======  ===========
+G_1    Amplifier  Failed  Near misses
+=====  =========  ======  ===========
+36     +3 dB      8       40
+40     +3 dB      1       10
+40     0 dB       2       20
+44     +3 dB      6       19
+=====  =========  ======  ===========
+
+At the specified scale and the testbench's +3 dB the model's chain fails 1
+frame in 300, against 9 in 1,350 for the float receiver on the recorded
+samples, which agree within their intervals. A scale of 36 or 44 and an
+amplifier gain 3 dB lower all give more near misses (19 to 40 against 10),
+so no setting that was tried removes the floor. The counts are small, and
+the comparison between settings is rough. The floor is therefore kept as a
+known issue at the float receiver's frame error rate of 6.7e-3
+(target-rate5), with the RTL's own amplitude bias on top of it (section
+5.3).
+
+6 Known issues
 ==============
 
 The following are open for the measured targets.
@@ -347,6 +570,24 @@ The following are open for the measured targets.
   40 ppm, keep a bias that depends on the sample fraction.
 * The 16-QAM BER curves of both receivers flatten between 12 and 13 dB, so
   the 16-QAM crossing depends on the point spacing (section 4.3).
+* The 0 ppm BER figures were measured before the float receiver's carrier
+  unwrapping and drift steps were added and have not been measured again
+  (section 4.2).
+* The BER rows at the clock-offset limit use 32 frames per point, fewer
+  than the 48 of the 0 ppm rows, and were measured on the rake unit of
+  94d74e3. The final rake unit (bf9e264) differs in pipeline timing only
+  and was run only in the short runs of section 4.5.
+* At rate code 5 on an ideal channel the RTL fails 1.4e-2 of 1,500-octet
+  frames and the float receiver 6.7e-3 of the same frames (target-rate5,
+  section 5). The RTL's extra failures come from sym.amp, which was found
+  about 1.2 % low against the data symbols, for a reason not yet found.
+  The float receiver's failures come from the converter chain, mostly the
+  ADC, and no transmit scale or amplifier gain tried in the model removes
+  them.
+* The air interface specification, section 11, gives one failed frame in
+  450 for the DAC alone at rate code 5, where the model measures about one
+  in 1,800 for the DAC alone and about one in 150 for the whole converter
+  chain (section 5.4).
 * The full runs of the targets are not part of CI. Their short versions
   in dv/tests/targets.yaml apply the same limits to four frames each (the
   timestamp runs) or three frames each (the BER runs) and run in make
