@@ -646,3 +646,38 @@ design read out the group bank for it. top_rx_short_est_group reached that
 case after two pairs and after one, and the group bank then exceeded the
 bound by 8 to 11 dB (6,331 against 1,772 after two pairs and 4,562
 against 1,006 after one, seeds 1 and 2, design at commit 69a2849).
+
+7 BER short run at the clock-offset limit
+=========================================
+
+targets_ber_offset_short (dv/tests/targets.yaml, run by make test) sends
+three 1,500-octet QPSK frames from device A at +20 ppm to device B at
+-20 ppm over the three-tap channel of the BER target, at an Eb/N0 of
+7.5 dB, near a BER of 2e-3. The sample clocks then move the chips by about
+12 samples over each frame, and the carrier offset is 40 ppm of the
+carrier at a carrier ratio of 8. The testbench records B's ADC samples,
+and the floating-point receiver decodes them twice, as recorded and with
+the noise at the ADC raised by 0.5 dB (measured results, section 4.1). The
+outcomes are given in the following table.
+
+==================================================  ==========================
+Condition                                           Outcome
+==================================================  ==========================
+RTL bit errors at most those of the float receiver  pass
+with the noise raised by 0.5 dB
+RTL bit errors above that count                     fail
+Float receiver with raised noise under 20 errors    fail, the point is too
+                                                    clean to decide
+A frame that B does not deliver or whose header     counts 12,000 bit errors,
+fails                                               and a lost header fails
+==================================================  ==========================
+
+The float receiver takes the drift from its own carrier estimate and
+resamples the record (measured results, section 4.2). Before that step
+was added it lost both frames of a first record at these offsets (QPSK,
+9 dB), and the model's test_longest_frame_drift_tracked requires more
+than 1,000 of 12,000 bit errors from it without the step, so a receiver
+that loses the drift fails the rule by far. On the RTL of commit 82e2a46
+the run passed with 86 RTL errors against 103 of the float receiver with
+the raised noise (82 as recorded). The margin is smaller than in the 0 ppm
+short runs, so another RTL change of the drift path can make it fail.
