@@ -66,11 +66,11 @@ BER QPSK, A -20, B +20 ppm   0.5 dB   0.08 dB   target-ber-offset    128     yes
 The timestamp figures were measured on 2026-12-20 from 19:03 to 19:18 UTC
 on commit 5ede85d, which holds the final first-path RTL. On that commit
 make target-ts-multipath reports failed runs, because three of its frames
-carry a SHORT_EST flag (section 3.2). The 0 ppm BER figures
-were measured from 11:20 to 12:21 UTC on the working tree at commit
-90adc78 with the estimate readout added, and the BER figures at the
-clock-offset limit from 18:41 to 19:24 UTC on commit 73f881c (section 4).
-The machine was shared with other runs, so the wall-clock times are long.
+carry a SHORT_EST flag (section 3.2). The 0 ppm BER figures were measured
+from 11:20 to 12:21 UTC on the working tree at commit 90adc78 with the
+estimate readout added, and the BER figures at the clock-offset limit from
+18:41 to 19:24 UTC on commit 73f881c (section 4). The machine was shared
+with other runs, so the wall-clock times are long.
 
 3 Timestamp error
 =================
@@ -415,7 +415,7 @@ its 0 ppm crossings of section 4.3, so its drift tracking costs it no
 measurable loss. 416 frames were decoded by each receiver, 32 per point,
 which puts 200 to 1,000 bit errors into the points around 1e-3.
 The rake unit's final RTL (bf9e264) differs from the measured one in
-pipeline timing only, and on it the short run of section 4.5 was made.
+pipeline timing only, and on it the short runs of section 4.5 were made.
 
 4.5 Short runs
 --------------
@@ -431,6 +431,9 @@ than 20. On the RTL of 11:18 both passed, with 86 RTL errors against 133
 
 targets_ber_offset_short applies the same rule to 3 QPSK frames at 7.5 dB
 with device A at +20 ppm and device B at -20 ppm (test plan, section 7).
+On the RTL of commit 82e2a46, which holds the final rake unit, all three
+passed, with 84 RTL errors against 134 (QPSK), 108 against 158 (16-QAM)
+and 86 against 103 (QPSK at the clock-offset limit).
 
 5 Rate code 5 on an ideal channel
 =================================
@@ -474,6 +477,12 @@ Reference model, DAC samples        0       0                   0 to 2.8e-3
 Both receivers fail 8 frames, the RTL alone 11 and the float receiver
 alone 1. Every failure is a CRC-32 error with one to four wrong payload
 bits, and no header was lost.
+
+make target-rate5 was repeated from 19:25 to 19:48 UTC on commit a94797c,
+which holds the final rake unit (bf9e264). The RTL failed the same 19
+frames, with no other failure and no header lost. Its records were not
+decoded by the float receiver before this document was closed, so the
+float receiver's figures are those of the first run.
 
 5.3 Cause of the RTL's extra failures
 -------------------------------------
@@ -578,12 +587,12 @@ The following are open for the measured targets.
   94d74e3. The final rake unit (bf9e264) differs in pipeline timing only
   and was run only in the short runs of section 4.5.
 * At rate code 5 on an ideal channel the RTL fails 1.4e-2 of 1,500-octet
-  frames and the float receiver 6.7e-3 of the same frames (target-rate5,
-  section 5). The RTL's extra failures come from sym.amp, which was found
-  about 1.2 % low against the data symbols, for a reason not yet found.
-  The float receiver's failures come from the converter chain, mostly the
-  ADC, and no transmit scale or amplifier gain tried in the model removes
-  them.
+  frames, on the final rake unit as before, and the float receiver 6.7e-3
+  of the same frames (target-rate5, section 5). The RTL's extra failures
+  come from sym.amp, which was found about 1.2 % low against the data
+  symbols, for a reason not yet found. The float receiver's failures come
+  from the converter chain, mostly the ADC, and no transmit scale or
+  amplifier gain tried in the model removes them.
 * The air interface specification, section 11, gives one failed frame in
   450 for the DAC alone at rate code 5, where the model measures about one
   in 1,800 for the DAC alone and about one in 150 for the whole converter
