@@ -64,9 +64,11 @@ BER QPSK, A -20, B +20 ppm   0.5 dB   0.08 dB   target-ber-offset    128     yes
 ===========================  =======  ========  ===================  ======  ===
 
 The timestamp figures were measured on 2026-12-20 from 19:03 to 19:18 UTC
-on commit 5ede85d, which holds the final first-path RTL. On that commit
-make target-ts-multipath reports failed runs, because three of its frames
-carry a SHORT_EST flag (section 3.2). The 0 ppm BER figures were measured
+on commit 5ede85d, which holds the first-path RTL, and again from 19:41
+to 19:54 UTC on commit 82e2a46, the RTL at the freeze. Both gave the same
+figures, except one frame at 0, 0 ppm that was not delivered on 82e2a46
+(section 3.3). On both commits make target-ts-multipath reports failed
+runs, because three of its frames carry a SHORT_EST flag (section 3.2). The 0 ppm BER figures were measured
 from 11:20 to 12:21 UTC on the working tree at commit 90adc78 with the
 estimate readout added, and the BER figures at the clock-offset limit from
 18:41 to 19:24 UTC on commit 73f881c (section 4). The machine was shared
@@ -185,6 +187,13 @@ same 100 frames at 0, 0 ppm as 69a2849. Its means were -0.5 (4.9),
 +3.5 (4.5) and -1.1 (5.3) ps (99 frames, without the late frame above),
 with RMS errors of 48.8, 45.1 and 52.5 ps. The RMS at the outer pairs
 stays 4 to 11 ps over that at 0 ppm in these runs.
+
+On commit 82e2a46, the RTL at the freeze, the outer pairs gave the same
+figures as on 5ede85d, with the same two SHORT_EST runs. At 0, 0 ppm one
+frame (seed 4008, frame 1) was not delivered, so that pair fails on 99
+frames, with a mean of +4.9 (4.1) ps, an RMS of 41.2 ps and a p95 of
+80.9 ps. target-ts gave the same 300 timestamps as on 5ede85d, and
+target-ts-multipath the same figures.
 
 4 Bit error rate
 ================
@@ -572,7 +581,8 @@ The following are open for the measured targets.
 * make target-ts-offset and make target-ts-multipath report failed runs
   on commit 5ede85d, because frames at up to 40 ppm between the devices
   carry a SHORT_EST flag from the estimate (sections 3.2 and 3.3). The
-  timestamps of these frames are valid and scored.
+  timestamps of these frames are valid and scored. On 82e2a46 one frame
+  at 0, 0 ppm was also not delivered (section 3.3).
 * The first-path spread correction covers a spread of up to 1.5 samples
   with at most one bin step in the estimate (first-path unit
   description, section 5). Frames with more steps, such as N_cir 64 at
