@@ -169,9 +169,9 @@ it the other 99 frames gave +11.7 (5.8) ps, an RMS of 59.0 ps and a p95 of
 both commits because of the SHORT_EST runs, and their frames are scored.
 
 On 69a2849 the mean moved by 32 ps between the outer pairs (without the
-late frame), against a standard error of the difference of about 8 ps. Two causes were found.
-The timestamp applied the drift from the mean correlation peak of the
-estimate, while the path is seen at the mean time of each segment's
+late frame), against a standard error of the difference of about 8 ps.
+Two causes were found. The timestamp applied the drift from the mean
+correlation peak of the estimate, while the path is seen at the mean time of each segment's
 chips, a fixed 511 samples of B's clock earlier. That put the timestamp
 511 d samples early at a clock offset d of B against A, -20 ps at
 +40 ppm. The path also moves by about 0.65 sample during the 8-pair
