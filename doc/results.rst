@@ -65,7 +65,9 @@ BER QPSK, A -20, B +20 ppm   0.5 dB   0.08 dB   target-ber-offset    128     yes
 
 The timestamp figures were measured on 2026-12-20 from 19:03 to 19:18 UTC
 on commit 5ede85d, which holds the first-path RTL, and again from 19:41
-to 19:54 UTC on commit 82e2a46, the RTL at the freeze. Both gave the same
+to 19:54 UTC on commit 82e2a46, the RTL at the freeze. Its rtl/ tree is
+that of the release commit 70d2620, and tb_targets and the timestamp
+targets did not change between the two. Both runs gave the same
 figures, except one frame at 0, 0 ppm that was not delivered on 82e2a46
 (section 3.3). On both commits make target-ts-multipath reports failed
 runs, because three of its frames carry a SHORT_EST flag (section 3.2). The 0 ppm BER figures were measured
