@@ -911,6 +911,26 @@
       fail($sformatf("%s: B in state %0d, expected %0d", label, status[2:0], state));
   endtask
 
+  // In continuous mode a false alarm after the frame starts a receive frame,
+  // which clears CIR_INFO.VALID. The estimate is then not checked, but only
+  // when an acquisition after the frame's SFD reference was logged.
+  task automatic rx_check_estimate_unless_overtaken(string label, int pairs, longint sfd_index);
+    logic [31:0] word;
+    bit          overtaken;
+    apb[1].read(REG_CIR_INFO, word);
+    if (!word[CIR_VALID]) begin
+      repeat (50) @(posedge dev_b.clk);
+      overtaken = 1'b0;
+      foreach (rx_acq_times[i])
+        if (rx_source_index(rx_acq_times[i], sfd_index) > sfd_index) overtaken = 1'b1;
+      if (overtaken) begin
+        note($sformatf("%s: a later acquisition cleared the estimate before its readout", label));
+        return;
+      end
+    end
+    check_estimate(apb[1], channel[1], label, pairs);
+  endtask
+
   function automatic string rx_describe(mub_tb_rx_pkt pkt);
     return $sformatf("flags %h, rate %0d, MAC header %0d, payload %0d, %0d octets, timestamp %h",
                      pkt.flags(), pkt.rate(), pkt.mhr_len(), pkt.payload_len(),
@@ -1066,7 +1086,8 @@
             rx_check_timestamp($sformatf("%s, good frame", label), pkt, start[1],
                                good.vec.sfd_offset);
           if (pkt.flags() == good_flags && good_pairs > 0)
-            check_estimate(apb[1], channel[1], $sformatf("%s, good frame", label), good_pairs);
+            rx_check_estimate_unless_overtaken($sformatf("%s, good frame", label), good_pairs,
+                                               start[1] + good.vec.sfd_offset);
           if (good_flags[FLAG_SHORT_EST]) cover_hit("rx_hdr_gap_short_est");
         end
         rx_done_b.delete();
