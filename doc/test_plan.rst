@@ -369,7 +369,10 @@ sidelobe of the good frame's first pair. In each case B drops the track
 and acquires the good frame on its pair 3 or 4. From pair 4 the SFD stops
 the estimate after N_cir pairs, so the frame is delivered with SHORT_EST,
 as the estimate's stop table gives for that pair. Otherwise the good frame
-is acquired on its pair 1 and delivered with no flag.
+is acquired on its pair 1 and delivered with no flag. At the final RTL
+(commit 70d2620) the test passes on seeds 1 to 3, and top_rx_short_est,
+top_rx_short_est_group, ctrl_cir_readout and targets_ts_short pass on
+seeds 1 and 2.
 
 top_rx_short_est_group showed that the design read out the group bank for
 a frame whose SFD stops the estimate before its first fold, to the fingers
@@ -382,13 +385,23 @@ test passes.
 The following test is marked as a known issue.
 
 * top_rx_hdr_gap_low sets DET_THRESHOLD to 3.0 times the noise mean. B
-  then opens 22 to 30 tracks on the 500-octet data section and finds an
-  SFD on it in each of the three sequences (5 false SFDs in 77 tracks at
-  commit ef80fc3), so B sends trailer-only packets flagged HDR_INVALID
-  from the failed frame's data section. The rake assertion a_small_motion
-  also fires on such a track. Acquisition's false-SFD rate on noise
-  (acquisition unit description, section 10) does not hold on a data
-  section. At the default threshold no false SFD was seen.
+  then opens 22 to 30 tracks on the 500-octet data section. At commit
+  ef80fc3 it found an SFD on that section in each of the three sequences
+  (5 false SFDs in 77 tracks) and sent trailer-only packets flagged
+  HDR_INVALID from it, and the rake assertion a_small_motion fired on such
+  a track. Acquisition's false-SFD rate on noise (acquisition unit
+  description, section 10) does not hold on a data section. The level
+  check of the SFD pairs (commit fa19765) lowers the rate, but on the
+  final RTL (commit 70d2620) one false SFD remained in about 330 tracks
+  over four runs of seeds 1 and 2, with one packet from the data section
+  and the assertion firing, so the test keeps its mark. At the default
+  threshold no false SFD was seen.
+
+In continuous mode a false alarm after a frame starts a receive frame,
+which clears CIR_INFO.VALID before the testbench reads the estimate. This
+happens at the lowered threshold, and the estimate of such a frame is then
+not checked. top_rx_hdr_gap skips the check only when it has seen an
+acquisition after the frame's SFD reference, and says so in its log.
 
 Listen time-outs, turnaround, commits racing acquisition and SFD detection,
 aborts in every state and the reconfiguration target are run by the
