@@ -286,8 +286,10 @@ channel estimate.
        track (own peak over 32 times the threshold after one under 4
        times). An SFD is accepted only when each of its eight pairs
        keeps at least half the track's running level.
-     - acq_capture_aligned, acq_hdr_gap, acq_sfd_level, top_rx_hdr_gap,
-       top_rx_hdr_gap_low
+     - acq_capture_aligned, acq_hdr_gap, acq_sfd_level, top_rx_hdr_gap.
+       top_rx_hdr_gap_low, at a detection threshold of 3.0, still finds
+       one false SFD in about 330 data-section tracks and is a known
+       issue
    * - C3
      - The receiver is armed late and the SFD stops the estimate after 1
        or 2 pairs, before the first two-pair group is folded. The open
