@@ -5,21 +5,24 @@ Mirabilite-UWB layout and sign-off
 1 Flow
 ======
 
-The design synthesizes to about 286,000 cells with 66 register-file
+The design synthesizes to about 300,000 cells with 66 register-file
 macros, which is far past the 40,000 cells that the layout flow takes
 whole. It is therefore laid out unit by unit. Each of the eight units is
 synthesized alone, then placed, given its clock tree and routed on ASAP7
-by the router under the stock OpenROAD flow scripts. Every unit uses the same flow settings (syn/config.mk) and the same
-constraints (syn/mub_top.sdc, described in Mirabilite-UWB synthesis and
-timing, section 3). The routed netlist of each unit is then proved equal to the
-unit's RTL. The synthesized netlist of the whole design, mub_top, is
-simulated at the top level. The tools behind each step are listed in
-tools/README.rst.
+by the router under the stock OpenROAD flow scripts. Every unit uses the
+same flow settings (syn/config.mk) and the same constraints
+(syn/mub_top.sdc, described in Mirabilite-UWB synthesis and timing,
+section 3). The five units with macros also read a placement file of
+their own (section 3). The routed netlist of each unit is then proved
+equal to the unit's RTL. The synthesized netlist of the whole design,
+mub_top, is simulated at the top level. The tools behind each step are
+listed in tools/README.rst.
 
 The layout reads an export of the last commit into build/pnr/src, so
 that edits in the work tree during a run do not mix two versions of a
-unit. The results below were measured on commit 90adc78, whose RTL is
-that of commit 3117754.
+unit. PNR_SRC names another export folder, which is how the units of
+section 4 were laid out from the commits given there. The flow settings
+and placement files are read from the work tree.
 
 The targets are listed in the following table. Every output is written
 under build/pnr/ and none of it is committed.
@@ -34,15 +37,16 @@ make pnr-flow-UNIT    synthesis and layout of one unit
 make pnr-eq-UNIT      as pnr-flow-UNIT, then the equivalence check
 make pnr-gate         the top-level test and the start from X on the
                       synthesized mub_top
-make pnr-report       the summary of the runs already made
+make pnr-report       the summary of the runs already made, with the router
+                      violations of each unit sorted by rule, layer and place
 make pnr-clean        removes build/pnr, so that the next run exports the
                       last commit again
 ====================  ==========================================================
 
 UNIT is host, fe, rx, tx, fp, cir, acq or rake. The units run in this
-order, smallest first. The layout flow of each unit runs on three cores,
-and one unit is laid out at a time. A target fails when any unit or check
-misses, after every unit has run.
+order, smallest first. The layout flow of each unit runs on three cores
+(PNR_CORES), and one unit is laid out at a time. A target fails when any
+unit or check misses, after every unit has run.
 
 2 Flow settings
 ===============
@@ -58,14 +62,22 @@ corners                    WC, BC           slow (SS, 0.63 V, 100 C) and fast
                                             (FF, 0.77 V, 25 C)
 macros                     fakeregfile      LEF and Liberty of the platform;
                            128x64           the GDS is empty
-core utilization           40%, 30% for     room for the macros and for the
-                           mub_acq and      buffers of timing repair, and for
-                           mub_rake         the pins of the macros in the two
-                                            largest units (section 6)
+die of the units with      fixed per unit   the die that a core utilization of
+macros                     (section 3)      40% (mub_rx, mub_tx, mub_cir) or
+                                            30% (mub_acq, mub_rake) gave, held
+                                            so that the placement files stay
+                                            valid
+core utilization of the    40%              room for the buffers of timing
+other units                                 repair
+macro placement            one file per     section 3
+                           unit
+port pins of the units     top and bottom   the left and right core edges hold
+with macros                edges only       the backs of the macro columns
 placement density          0.55             a little under the platform's 0.60,
                                             for the same buffers
-macro halo                 2 um             wider halos routed worse
-                                            (section 6)
+macro halo                 2 um on the pin  room for the wires that leave the
+                           side only        pins; wider halos routed worse
+                                            (section 7)
 hold margin                5 ps             room for the extracted wires after
                                             the repair
 =========================  ===============  ===================================
@@ -73,101 +85,142 @@ hold margin                5 ps             room for the extracted wires after
 The clock, the port delays and their minimum and maximum values come from
 syn/mub_top.sdc alone. No timing exception is set.
 
-3 Results by unit
+3 Macro placement
 =================
 
-The results of each unit were measured by make pnr-UNIT (one unit each)
-on commit 90adc78, with the settings of section 2. Cells are the placed
-standard cells without fill, tap and decap cells, and the die is square.
-Slack is in ps, from extracted wires at the slow (WC) and fast (BC)
-corner with the clock tree in place. The run time is the wall time of the
-layout flow and of the equivalence check, on three cores of a shared
-machine. It varies with the machine's load: the same layout of mub_host
-took 211 s once and 80 s at its last run, with the same result.
+The register-file macro of the platform (fakeregfile_128x64, 8.36 by
+33.6 um) has all 210 of its signal pins on one long edge, in M4, each a
+24 nm square 144 nm from the next. Its own M4 power straps start 48 nm
+inside that edge. The other long edge (the back) and the short edges
+have no pins. Each unit with macros places them by a file of its own,
+syn/mub_UNIT_macros.tcl, read through the flow's MACRO_PLACEMENT_TCL. Each
+file lists the position, orientation and halo of every macro of the unit
+and stops the flow if a macro of the netlist is missing from it. The
+files are written by syn/macro_placement.py from a table of columns and
+the core of each unit in syn/config.mk.
+
+The macros stand in columns that span the core height. A column at the
+left core edge is turned MY, so that its pins face right, and a column at
+the right edge is turned R0, so that its pins face left. Both have their
+backs on the core edge. Columns between them hold pairs of macros back to
+back, the left one turned R0 and the right one MY. Every pin edge thus
+faces standard-cell rows, never the die edge or another macro's back.
+The rows between a pin edge and the nearest macro across them are 35.7
+um wide in mub_rx, 41 to 55 um in mub_tx, mub_cir and mub_acq, and 212
+um in mub_rake. The macros of one column are spread evenly over the core
+height, so that rows and wires pass between them.
+
+The position of each macro is set to the nanometre by the following
+rules.
+
+* Every pin centre lies on an M4 track (macro bottom edge a multiple of
+  48 nm, as the tracks start 12 nm above the die edge and the first pin
+  centre lies 60 nm above the macro's bottom edge).
+* Every pin centre lies midway between two M5 tracks, 24 nm from each.
+  The router then enters each pin on M4 from outside the macro. A V4 via
+  on the pin itself would put its M4 enclosure within 13 nm of the
+  macro's power strap (section 7.1). The macro has no shape on M5.
+* The pin edge keeps at least 0.6 um from the M5 power stripes of the
+  grid, which run every 5.4 um.
+* The two macros of a pair are 56 nm apart, the least gap that keeps the
+  pins of both off the M5 tracks.
+
+The halo keeps cells 2 um off the pin edge, and no halo is set on the
+other edges. The platform's rows stop 2 um short of every macro edge
+(MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y), so cells keep that distance
+from the other edges too.
+
+The columns of each unit are given in the following table, from left to
+right. The macro names are those of the RAM wrapper (tiles g_row and
+g_col of each array).
+
+========  ================================  ==============================
+Unit      Column                            Macros, bottom up
+========  ================================  ==============================
+mub_rx    left edge                         u_buf rows 0, 1
+          pair                              u_buf rows 2, 3 (left) and
+                                            u_ccdm columns 2, 3 (right)
+          right edge                        u_ccdm columns 0, 1
+mub_tx    left edge                         u_ram rows 0, 1
+          pair                              u_ram rows 2, 3 (left) and
+                                            u_len_ram rows 2, 3 (right)
+          right edge                        u_len_ram rows 0, 1
+mub_cir   left edge                         bank 0, main rows 0, 1 and
+                                            group rows 0, 1
+          pair                              bank 1 (left), bank 2 (right)
+          pair                              u_delay row 0 (left) and row 1
+                                            (right), columns 0 to 3
+          right edge                        bank 3
+mub_acq   left edge                         metric column 0, rows 0 to 3
+          pair                              metric column 1 (left), Golay
+                                            stage 8 (right)
+          pair                              Golay stage 7 (left), stage 5
+                                            (right)
+          right edge                        metric column 2, rows 0 to 3
+mub_rake  left edge                         u_store rows 0 to 2
+          right edge                        u_store rows 3 to 5
+========  ================================  ==============================
+
+4 Results by unit
+=================
+
+The results of each unit are given in the following tables, each measured
+by make pnr-UNIT. The release RTL is that of commit 70d2620 (RTL tree
+5dbc5c1), from which mub_fp and mub_acq were laid out. The other units
+were laid out from the earlier commit given in the first table. Their
+netlists, synthesized again from the release RTL by the same script, are
+identical byte for byte to the ones laid out, so their layouts are those
+of the release RTL. Cells are the placed standard cells without
+fill, tap and decap cells, and every die is square.
 
 The size and route of each unit are given in the following table.
 
-========  ==========  ==========  ======  =============  ========  ==========  =======
-Unit      Synthesis   Placed      Macros  Die (um)       Nets      Router      Flow
-          cells       cells                              without   violations  time (s)
-                                                         wire
-========  ==========  ==========  ======  =============  ========  ==========  =======
-mub_host  8,320       9,243       0       57.4 x 57.4    0         0           80
-mub_fe    10,215      10,875      0       60.5 x 60.5    0         0           76
-mub_rx    15,094      18,733      8       109.3 x 109.3  0         96          508
-mub_tx    24,068      27,344      8       122.5 x 122.5  0         180         319
-mub_fp    33,732      36,756      0       110.7 x 110.7  0         0           129
-mub_cir   41,341      57,458      24      180.2 x 180.2  0         1,649       729
-mub_acq   60,634      76,000      20      223.9 x 223.9  0         1,361       358
-mub_rake  96,036      114,596     6       231.1 x 231.1  0         0           503
-========  ==========  ==========  ======  =============  ========  ==========  =======
+========  =======  ========  ======  ========  ==========  =====  ========
+Unit      Laid     Placed    Macros  Die side  Router      Open   Flow
+          out      cells             (um)      violations  nets   time (s)
+          from
+========  =======  ========  ======  ========  ==========  =====  ========
+mub_host  83985aa  9,157     0       57.08     0           0      148
+mub_fe    83985aa  10,875    0       60.50     0           0      97
+mub_rx    4089be2  18,625    8       109.32    0           0      609
+mub_tx    4089be2  27,010    8       122.46    0           0      790
+mub_fp    release  55,134    0       137.56    0           0      521
+mub_cir   7a680f6  59,608    24      180.70    0           0      1,231
+mub_acq   release  71,558    20      224.10    2           0      1,327
+mub_rake  83985aa  137,732   6       233.34    0           0      966
+========  =======  ========  ======  ========  ==========  =====  ========
 
-The worst slack at each corner and the result of the equivalence check
-are given in the following table.
+The worst slack in ps at each corner, from extracted wires with the clock
+tree in place, and the equivalence check are given in the following
+table. The total negative slack is zero in every row.
 
 ========  ========  =======  ========  =======  ===========  =========
 Unit      Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Check
                                                              time (s)
 ========  ========  =======  ========  =======  ===========  =========
-mub_host  669.3     35.5     910.5     10.4     equal        9
-mub_fe    1,496.7   35.2     1,787.9   5.4      equal        13
-mub_rx    1,360.1e  40.8e    1,566.5e  7.8e     equal        75
-mub_tx    730.9e    40.5e    1,419.7e  7.6e     equal        99
-mub_fp    1,472.1   35.9     1,781.5   5.1      equal        36
-mub_cir   1,390.1e  20.9e    1,731.2e  6.6e     equal        47
-mub_acq   821.1e    15.5e    1,475.9e  6.5e     equal        51
-mub_rake  206.2     44.4     1,170.2   9.3      equal        87
+mub_host  627.7     37.6     895.1     8.4      equal        10
+mub_fe    1,496.7   35.2     1,787.9   5.4      equal        18
+mub_rx    1,378.3   36.6     1,585.5   7.7      equal        69
+mub_tx    675.6     42.0     1,419.5   8.1      equal        72
+mub_fp    1,449.3   36.9     1,775.2   6.2      equal        539
+mub_cir   1,023.4   32.5     1,572.4   7.1      equal        60
+mub_acq   810.9     26.2     1,482.1   4.7      equal        67
+mub_rake  159.6     39.0     1,154.1   6.9      equal        702
 ========  ========  =======  ========  =======  ===========  =========
 
-mub_host, mub_fe, mub_fp and mub_rake meet every requirement of the
-release: every net is routed with no router violation, setup and hold
-slack is positive at both corners, and the routed netlist is equal to the
-RTL. The total negative slack is zero in every row. The other four units
-carry a wire on every net but end their route with violations
-(section 6).
+Seven units meet the requirements of the release: every net is routed
+with no router violation, setup and hold slack is positive at both
+corners, and the routed netlist is equal to the RTL. mub_acq misses on
+the release RTL by two router violations (section 8). Its extraction
+accepted the route, so its slack is from extracted wires like the
+others. A unit whose flow stops at extraction is timed instead on wires
+estimated from its placement (syn/layout_estimate.tcl), which make
+pnr-report marks with an e. No unit of the tables needed it. The flow
+time is the wall time of the layout flow on three cores
+(two for mub_fp) of a machine shared with other jobs, and varies with its
+load.
 
-A figure marked e is the slack of a unit whose route did not close. The
-extraction refuses a route with violations, so these units are timed on
-wires estimated from their placement (syn/layout_estimate.tcl), which is
-not a sign-off figure.
-
-3.1 Final RTL
--------------
-
-The RTL of the host, estimate, acquisition, first-path and rake units
-changed after commit 90adc78. make pnr was run again on commit 12cb541,
-whose RTL is the final one, with the settings of section 2. The results
-are given in the following table (placed cells, die side in um, router
-violations, slack in ps, flow and check times in s).
-
-========  =======  ======  ==========  ==========================  ========  ===========
-Unit      Placed   Die     Router      Setup WC, hold WC,          Flow      Equivalence
-          cells            violations  setup BC, hold BC           time      (time)
-========  =======  ======  ==========  ==========================  ========  ===========
-mub_host  9,385    57.4    0           656.2, 34.8, 906.8, 7.7     78        equal (7)
-mub_fe    10,875   60.5    0           1,496.7, 35.2, 1,787.9,     84        equal (16)
-                                       5.4
-mub_fp    53,595   135.6   0           1,366.9, 35.9, 1,734.4,     193       equal (210)
-                                       7.7
-mub_cir   53,589   180.7   2,358       1,314.7e, 38.8e, 1,702.3e,  285       equal (20)
-                                       7.2e
-mub_acq   70,907   224.1   1,447       663.8e, 21.6e, 1,406.9e,    241       equal (50)
-                                       6.7e
-mub_rake  118,352  255.2   703         190.8, 32.7, 1,165.4, 8.5   351       equal (69)
-========  =======  ======  ==========  ==========================  ========  ===========
-
-mub_host, mub_fe and mub_fp meet every requirement of the release on the
-final RTL. The RTL of mub_rx and mub_tx did not change, so their rows of
-section 3 stand. The final mub_rake no longer routes clean. At the 30%
-core of section 2 its route stopped with nets left unrouted and 544
-violations, and a second attempt at 25% routed every net but left the 703
-violations of the table. A third attempt on mub_rx and mub_tx, at a 30%
-core, left 598 and 782 violations, more than their first attempts, so
-section 2 keeps 40% for them. The netlist checks of section 5 passed again
-on the final RTL's synthesized mub_top (top_regs in 9 s, the start from X
-in 6 s).
-
-4 Equivalence
+5 Equivalence
 =============
 
 The reference of each unit is written from the unit's RTL by the
@@ -187,7 +240,7 @@ and no clock crossing is signed off, as the design has one clock. A check with r
 mub_host and ended without an answer, for the same merged and constant
 registers.
 
-5 Netlist simulation
+6 Netlist simulation
 ====================
 
 The synthesized netlist of mub_top, built from the same commit with the
@@ -213,7 +266,8 @@ then checks for 64 idle clocks that every control output stays known. The
 control outputs are o_pready, o_pslverr, o_irq, o_tx_tready,
 o_rx_tvalid, o_dac_valid, o_rf_tx_en, o_rf_rx_en, o_gain and o_ant_sel.
 
-The results are given in the following table, measured by make pnr-gate.
+The results are given in the following table, measured by make pnr-gate
+on commit 12cb541, whose RTL is older than the release's (section 8).
 
 =====================================  ===============  =======  ==========
 Check                                  Netlist          Result   Run time
@@ -236,75 +290,148 @@ reports eight errors. With no reset clock (the testbench parameter
 RESET_CLOCKS set to 0), the start from X reports every control output
 unknown.
 
-6 Routing at the memory macros
+7 Routing at the memory macros
 ==============================
 
-At the settings of section 2, four of the five units with memory macros
-(mub_rx, mub_tx, mub_cir and mub_acq) end their route with violations,
-and every violation that was looked at lies at the pin edge of a macro.
-The register-file macro of the platform has all 210 of its pins on one
-side edge, in M4, each 24 nm wide and 144 nm apart, and its own M4 power
-straps start 48 nm inside that edge. Wires that end on these pins break
-the spacing, end-of-line and corner rules against the straps and against
-each other, and the router stops when the count no longer falls. In the
-first route of mub_tx they gathered at a pin edge that faced the back of
-the next macro 2.75 um away, where every pin has to turn onto M5. The
-units without macros route clean, and so does mub_rake
-with its six macros in a core at 30% utilization.
+7.1 Cause
+---------
 
-Every unit with macros got a second attempt, as given in the following
-table (make pnr-UNIT, the count of router violations left). On mub_rx and
-mub_tx it was a wider macro halo, and on the three larger units a core
-utilization of 30% instead of 40% (given as
-PNR_FLOW_VARS="CORE_UTILIZATION=30"). The larger core routed mub_rake
-clean and left fewer violations in mub_acq, so syn/config.mk now gives
-both units 30%. The first attempt stands for the other units. Section 3
-gives the better attempt of each unit.
+Before the placement files of section 3, the flow's macro placer set the
+macros side by side in rows, and all five units with macros ended their
+route with violations. Each was routed again on commit 4089be2 with
+those settings (make pnr-flow-UNIT) and its violations were sorted by
+rule, layer and place (make pnr-report, which reads the router's report
+and the routed DEF). The route of mub_acq was stopped by hand after its
+sixth iteration, and the route of mub_rake stopped with one net open, so
+their markers are placed on the global-route DEF. The totals are given
+in the following table.
 
-========  =======  ==========================  ==========================
-Unit      Attempt  Setting                     Router violations left
-========  =======  ==========================  ==========================
-mub_rx    1        as section 2                96
-mub_rx    2        macro halo 6 x 6 um         830
-mub_tx    1        as section 2                180
-mub_tx    2        macro halo 16 x 2 um        532
-mub_cir   1        as section 2                1,649
-mub_cir   2        core utilization 30%        1,987, with nets left
-                                               without wire
-mub_acq   1        as section 2                1,691
-mub_acq   2        core utilization 30%        1,361
-mub_rake  1        as section 2                203
-mub_rake  2        core utilization 30%        0
-========  =======  ==========================  ==========================
+========  ==========  ===========  ===========  ===============  ==========
+Unit      Router      Within 3 um  On M4 or V4  Against the      On write
+          violations  of a pin                  macro's straps   mask nets
+                      edge                      or obstruction
+========  ==========  ===========  ===========  ===============  ==========
+mub_rx    96          96           81           74               22
+mub_tx    180         180          175          175              65
+mub_cir   2,358       2,347        2,212        2,084            659
+mub_acq   1,648       1,647        1,514        (not sorted)     497
+mub_rake  544         543          527          527              157
+========  ==========  ===========  ===========  ===============  ==========
 
-The router's own clean-up step, run by hand on the first route of mub_rx
-and not part of the flow, left 81 of the 96. A core at 30% utilization
-was not tried on mub_rx and mub_tx, whose second attempts went to the
-halo. If it does not close them, a clean route needs another memory
-macro or another view of this one, which is a change of the RAM wrapper.
+The rules were M4 spacing, end of line, corner spacing and shorts, and
+V4 cut spacing. In the three routed DEFs nearly every violation involves
+a net that the router took into a macro pin from above, with a V4 via on
+the pin: 87 of 96 in mub_rx, all 180 in mub_tx and 2,327 of 2,358 in
+mub_cir. The via's M4 enclosure reaches 11 nm past the 24 nm pin towards
+the macro's power strap and M4 obstruction, which start 48 nm and 100 nm
+inside the edge, and breaks the spacing to both. The router entered 242
+of the 1,680 pins of mub_rx this way, 66 of mub_tx and 889 of the 5,040
+of mub_cir, and only on macros whose pin centres fell within 13 nm of an
+M5 track. The other pins were entered on M4 from outside the macro.
 
-7 Known issues
+Where a macro's pin edge faced decided whether the router had room to
+enter on M4. The following table counts the macros by what their pin
+edge faced, and the violations at those pin edges.
+
+========  =====================  =====================  =====================
+Unit      Back of the next       Pin edge of the next   Rows (pin edge 8 um
+          macro, 2.1 to 3.1 um   macro, 4.9 um          or more away)
+========  =====================  =====================  =====================
+mub_rx    4 macros, 15           2 macros, 7            2 macros, 74
+mub_tx    4 macros, 180          4 macros, 0            none
+mub_cir   18 macros, 1,736       2 macros, 163          4 macros, 448
+mub_acq   12 macros, 1,090       6 macros, 387          2 macros, 170
+mub_rake  4 macros, 437          2 macros, 106          none
+========  =====================  =====================  =====================
+
+A pin edge 2.1 to 3.1 um from the back of the next macro has about 50
+M5 tracks for 210 pins, and the 64 tie cells that the floorplan puts in
+front of the write mask pins (one for each pin, 512 in mub_rx) crowd the
+same strip. The 74 violations of mub_rx in the last column are on
+u_ccdm column 1, whose pin edge faced the pin edge of column 0 across
+13 um of rows, with its pin centres 4 nm from an M5 track.
+
+The fix was therefore aimed at the placement: every pin edge faces rows
+across a wide channel, and every pin centre lies on an M4 track and
+midway between M5 tracks, so that no via lands on a pin.
+
+7.2 Attempts
+------------
+
+The following table lists every attempt at the five units with macros
+and the router violations that it left (make pnr-UNIT). Attempts 1 and 2
+are those of the earlier flow, where the flow's macro placer set the
+macros, made on the RTL of commits 90adc78 and 12cb541. Two attempts
+were allowed for the approach of section 3, which starts at attempt 3.
+
+========  =======  ================================  ====================
+Unit      Attempt  Setting                           Router violations
+========  =======  ================================  ====================
+mub_rx    1        macros by the placer, 40% core    96
+mub_rx    2        as 1, halo 6 by 6 um              830
+mub_rx    3        placement file (section 3)        0
+mub_tx    1        macros by the placer, 40% core    180
+mub_tx    2        as 1, halo 16 by 2 um             532
+mub_tx    3        placement file                    0
+mub_cir   1        macros by the placer, 40% core    1,649
+mub_cir   2        as 1, 30% core                    1,987, nets open
+mub_cir   3        placement file                    0
+mub_acq   1        macros by the placer, 40% core    1,691
+mub_acq   2        as 1, 30% core                    1,361
+mub_acq   3        placement file                    0 on commit 4089be2,
+                                                     2 on the release
+                                                     RTL
+mub_rake  1        macros by the placer, 40% core    203
+mub_rake  2        as 1, 30% core                    0 on commit 90adc78;
+                                                     544 and a net open
+                                                     on 12cb541 and
+                                                     4089be2; 703 at a
+                                                     25% core
+mub_rake  3        placement file                    0
+========  =======  ================================  ====================
+
+Attempt 3 closed every unit at its first try, so the later steps of the
+approach were not applied to them: the load at the pin edge (the
+tie cells of the write mask) and the router's and pin-access settings of
+the flow are as before. Attempt 3 was made on commit 4089be2 for mub_rx,
+mub_tx, mub_cir and mub_acq, and repeated with the same settings on the
+later RTL of mub_cir (commit 7a680f6), with the same result, and of
+mub_acq (release RTL), which left 2 violations (section 8). On mub_rake it was made on commit 83985aa. A first run
+on commit 4089be2 was stopped by hand at global routing, when the rake
+RTL became final. In the routed DEFs of attempt 3 on commit 4089be2,
+every macro pin of mub_rx, mub_tx and mub_cir (1,680, 1,680 and 5,040
+pins) is entered on M4 from outside the macro, with no via on the pin.
+
+8 Known issues
 ==============
 
-The following misses of make pnr are open, each with its reason.
+The following are open, each with its reason.
 
-- Five units with memory macros do not route clean after two attempts
-  each on the final RTL (mub_rx 96, mub_tx 180, mub_cir 2,358, mub_acq
-  1,447 and mub_rake 703 router violations), because the router leaves
-  spacing and short violations at the pin edges of the register-file
-  macros (sections 3.1 and 6).
-- For mub_rx, mub_tx, mub_cir and mub_acq no slack from extracted wires
-  exists, because
-  the extraction refuses a route with shorts. Their slack on
-  placement-estimated wires is positive at both corners, which is no
-  sign-off.
-- The netlist simulation covers one top-level test (top_regs) and the
-  start from X, on the synthesized netlist with zero-delay cells. No
-  routed netlist of a unit is simulated, and no test runs with delays.
-- The gate harness (dv/gate) was run in the project's simulator only,
-  not in Verilator, because the netlist needs the platform's cell models.
+- mub_acq misses on the release RTL. Its route left 2 router violations,
+  an M5 end-of-line keep-out between two nets that leave neighbouring
+  pins of u_metric column 2, row 2 on the M5 track 12 nm outside the pin
+  edge, at (212.56, 122.18) um. Every net is routed, the slack from
+  extracted wires is positive at both corners, and the same settings
+  routed the RTL of commit 4089be2 with no violation. The acquisition RTL
+  changed at the freeze (commit fa19765), this route ended at 20:04 UTC,
+  and a second attempt (the shared tie cells of section 7.2, or the
+  router's settings of the flow) did not fit the time left.
+- The netlist simulations of section 6 were measured on commit 12cb541
+  and were not run again on the release RTL, because the synthesis of the
+  whole of mub_top did not fit the time left after the layouts.
+- The die of each unit with macros is fixed in syn/config.mk. A unit whose
+  cells grow past the room of its die, or whose RAM wrapper names its
+  macros anew, needs a new core in syn/config.mk and its placement file
+  written again by syn/macro_placement.py. The flow stops when a macro
+  of the netlist is missing from the file.
+- The write mask of every macro is still tied by the floorplan with one
+  tie cell for each of its 64 pins (512 tie cells in mub_rx). The units
+  routed clean without a change there on their first attempt, so the shared tie cells of
+  syn/macro_placement.py (SHARED_TIES) are off and their effect on the
+  route was not measured. They were tried on the floorplan of mub_rx
+  only (44 tie cells instead of 656).
 
-8 Not run
+9 Not run
 =========
 
 The following steps were not run:
@@ -313,9 +440,12 @@ The following steps were not run:
   (section 1), so the wires between units are not timed, and the unit
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
-* the layout flow with a second seed, or a third attempt on any unit but
-  mub_rx and mub_tx (section 3.1);
+* make pnr as one run from a single export, as the units were laid out
+  by make pnr-UNIT from the commits of section 4 as their RTL became
+  final, and make pnr-gate (section 8);
+* the layout flow with a second seed (PNR_SEED);
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
 * the equivalence of the synthesized netlist of mub_top against the RTL
   (each unit is checked after routing instead).
+

@@ -61,8 +61,8 @@ endif
 
 export PLACE_DENSITY      ?= 0.55
 
-# Cells keep 2 um off the pin edge of each macro (the halos of the placement
-# files), and wider halos left more router violations.
+# The placement files give each macro a halo of 2 um on its pin side alone.
+# This halo serves only a macro that is left to the flow's placer.
 export MACRO_PLACE_HALO   ?= 2 2
 
 # ------------------------------------------------------------------------------
