@@ -390,17 +390,19 @@ mub_rake  2        as 1, 30% core                    0 on commit 90adc78;
 mub_rake  3        placement file                    0
 ========  =======  ================================  ====================
 
-Attempt 3 closed every unit at its first try, so the later steps of the
-approach were not applied to them: the load at the pin edge (the
-tie cells of the write mask) and the router's and pin-access settings of
-the flow are as before. Attempt 3 was made on commit 4089be2 for mub_rx,
-mub_tx, mub_cir and mub_acq, and repeated with the same settings on the
-later RTL of mub_cir (commit 7a680f6), with the same result, and of
-mub_acq (release RTL), which left 2 violations (section 8). On mub_rake it was made on commit 83985aa. A first run
-on commit 4089be2 was stopped by hand at global routing, when the rake
-RTL became final. In the routed DEFs of attempt 3 on commit 4089be2,
-every macro pin of mub_rx, mub_tx and mub_cir (1,680, 1,680 and 5,040
-pins) is entered on M4 from outside the macro, with no via on the pin.
+Attempt 3 closed every unit on the RTL that it was first made on, so the
+later steps of the approach were not applied: the load at the pin edge
+(the tie cells of the write mask) and the router's and pin-access
+settings of the flow are as before. Attempt 3 was made on commit 4089be2
+for mub_rx, mub_tx, mub_cir and mub_acq, and repeated with the same
+settings on the later RTL of mub_cir (commit 7a680f6), with the same
+result, and of mub_acq (the release RTL), which left 2 violations
+(section 8). On mub_rake it was made on commit 83985aa, after a first
+run on commit 4089be2 had been stopped by hand at global routing, when
+the rake RTL became final. In the routed DEFs of attempt 3 on commit
+4089be2, every macro pin of mub_rx, mub_tx and mub_cir (1,680, 1,680 and
+5,040 pins) is entered on M4 from outside the macro, with no via on the
+pin.
 
 8 Known issues
 ==============
@@ -414,7 +416,7 @@ The following are open, each with its reason.
   extracted wires is positive at both corners, and the same settings
   routed the RTL of commit 4089be2 with no violation. The acquisition RTL
   changed at the freeze (commit fa19765), this route ended at 20:04 UTC,
-  and a second attempt (the shared tie cells of section 7.2, or the
+  and a second attempt (the shared tie cells of the next item, or the
   router's settings of the flow) did not fit the time left.
 - The netlist simulations of section 6 were measured on commit 12cb541
   and were not run again on the release RTL, because the synthesis of the
@@ -426,9 +428,9 @@ The following are open, each with its reason.
   of the netlist is missing from the file.
 - The write mask of every macro is still tied by the floorplan with one
   tie cell for each of its 64 pins (512 tie cells in mub_rx). The units
-  routed clean without a change there on their first attempt, so the shared tie cells of
-  syn/macro_placement.py (SHARED_TIES) are off and their effect on the
-  route was not measured. They were tried on the floorplan of mub_rx
+  routed clean without a change there on their first attempt, so the
+  shared tie cells of syn/macro_placement.py (SHARED_TIES) are off and
+  their effect on the route was not measured. They were tried on the floorplan of mub_rx
   only (44 tie cells instead of 656).
 
 9 Not run
