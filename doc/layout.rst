@@ -416,7 +416,7 @@ The following are open, each with its reason.
   extracted wires is positive at both corners, and the same settings
   routed the RTL of commit 4089be2 with no violation. The acquisition RTL
   changed at the freeze (commit fa19765), this route ended at 20:04 UTC,
-  and a second attempt (the shared tie cells of the next item, or the
+  and a second attempt (shared tie cells for the write mask, or the
   router's settings of the flow) did not fit the time left.
 - The netlist simulations of section 6 were measured on commit 12cb541
   and were not run again on the release RTL, because the synthesis of the
