@@ -126,8 +126,8 @@ error of the synthesis run.
 =========
 
 The results are measured by make synth and make synth-units on commit
-aafb42c of 2026-12-20, run from 12:50 UTC on a shared machine with 4
-synthesis threads.
+70d2620 of 2026-12-20, the RTL of release 1.0, run from 19:36 UTC on a
+shared machine with 2 synthesis threads.
 
 Setup slack is the synthesis tool's static timing of the netlist at the slow
 corner, with wire loads estimated from the area and an ideal clock. Hold
@@ -138,15 +138,15 @@ given in the following table.
 ========  =========  =========  ==========  ===============  ==============
 Block     Cells      Registers  Area (um2)  Setup WNS (ps)   Hold WNS (ps)
 ========  =========  =========  ==========  ===============  ==============
-mub_host  8,267      1,798      1,140.3     790.5            38.4
+mub_host  8,000      1,798      1,126.8     794.7            38.4
 mub_tx    24,068     5,480      5,567.1     1,328.8          32.3
 mub_fe    10,215     1,210      1,276.8     1,372.0          17.5
-mub_acq   60,063     15,637     14,418.9    614.5            18.9
-mub_cir   41,683     8,326      12,352.6    1,404.4          7.8
-mub_fp    48,415     8,826      6,928.9     1,320.2          21.6
-mub_rake  98,577     21,207     15,745.2    140.0            32.0
+mub_acq   62,498     15,699     14,626.1    922.6            19.7
+mub_cir   41,459     8,123      12,278.5    1,450.1          7.8
+mub_fp    50,250     8,860      7,134.8     1,314.7          21.6
+mub_rake  109,567    23,381     17,374.8    55.3             31.3
 mub_rx    15,094     3,764      4,391.1     1,434.1          -0.1
-mub_top   303,725    66,091     61,763.5    742.3            17.5
+mub_top   320,343    68,180     63,791.3    730.3            17.5
 ========  =========  =========  ==========  ===============  ==============
 
 The area includes the 66 macros of mub_top. The worst setup paths of
@@ -155,22 +155,25 @@ mub_top are given in the following table.
 =========  =====  =================================  ==========================
 Slack      Cells  Start                              End
 =========  =====  =================================  ==========================
-742.3      10     i_paddr[7]                         o_prdata[10]
-774.8      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
+730.3      12     i_paddr[3]                         o_prdata[10]
+841.5      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
                   .wr_addr_r[2]                      u_acq.u_golay.g_stage[8]
-968.7      9      i_tx_tlast                         u_tx.u_fifo.look_r[1][10]
+988.9      8      i_tx_tlast                         u_tx.u_fifo.look_r[0][18]
 =========  =====  =================================  ==========================
 
 The first is the APB read path, which passes from the address to the read
 data within one clock and so carries both port budgets. The second runs
 from a delay-line address counter of mub_acq to the read address of a macro
 (equal counters of several delay lines are merged in synthesis). The worst
-path of a unit alone is in mub_rake, from the i_rxhdr input through 35
-cells to end_blocks_r, and carries the 30 % input budget that the unit's
-own ports get when it is synthesized alone. The worst path of mub_rake
-between registers has 266.2 ps of slack, through the pilot loop's CORDIC.
-The hold slack of -0.1 ps in mub_rx alone is within the accuracy of a
-timing without wires and does not appear in mub_top.
+path of a unit alone is in mub_rake, between registers of the combining
+multipliers (u_mrc.w_r to u_mrc.p_ii_r, 44 cells), with 55.3 ps of slack.
+The interpolated finger weights added this path. In mub_top the worst
+path between registers of mub_rake is a different one, into the pilot
+loop's correlation product (u_track.corr_prod_r), with 1,667.4 ps of
+slack. The hold slack of -0.1 ps in mub_rx alone (total -3.8 ps) is
+within the accuracy of a timing without wires and does not appear in
+mub_top or in the layout of mub_rx (Mirabilite-UWB layout and sign-off,
+section 3).
 
 6 Structural checks
 ===================
