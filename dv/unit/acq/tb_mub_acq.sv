@@ -614,12 +614,17 @@ module tb_mub_acq;
     int    file;
     int    result;
     string text;
+    int    width;
     result = -1;
+    width  = key.len();
     file   = $fopen({dir, "/frame.txt"}, "r");
     if (file == 0) return -1;
     while ($fgets(text, file) != 0) begin
       int value;
-      if ($sscanf(text, {key, "=%d"}, value) == 1) result = value;
+      if (text.len() > width + 1 && text.substr(0, width - 1) == key &&
+          text.getc(width) == "=") begin
+        if ($sscanf(text.substr(width + 1, text.len() - 1), "%d", value) == 1) result = value;
+      end
     end
     $fclose(file);
     return result;
