@@ -416,8 +416,13 @@ The following are open, each with its reason.
   extracted wires is positive at both corners, and the same settings
   routed the RTL of commit 4089be2 with no violation. The acquisition RTL
   changed at the freeze (commit fa19765), this route ended at 20:04 UTC,
-  and a second attempt (shared tie cells for the write mask, or the
-  router's settings of the flow) did not fit the time left.
+  and a full second attempt did not fit the time left. The route step
+  alone was run again by hand on a copy of the placed design of make
+  pnr-acq with the router's seed at 2 (OR_SEED, the flow's variable that
+  only the route reads, set by PNR_SEED) and ended with 0 violations and
+  every net routed in 242 s. It was not carried through fill,
+  extraction and the equivalence check, and make pnr-acq PNR_SEED=2 was
+  not run, so this is no release figure.
 - The netlist simulations of section 6 were measured on commit 12cb541
   and were not run again on the release RTL, because the synthesis of the
   whole of mub_top did not fit the time left after the layouts.
