@@ -267,18 +267,18 @@ control outputs are o_pready, o_pslverr, o_irq, o_tx_tready,
 o_rx_tvalid, o_dac_valid, o_rf_tx_en, o_rf_rx_en, o_gain and o_ant_sel.
 
 The results are given in the following table, measured by make pnr-gate
-on commit 12cb541, whose RTL is older than the release's (section 8).
+on commit 70d2620, the release RTL, from 20:10 UTC on a shared machine.
 
 =====================================  ===============  =======  ==========
 Check                                  Netlist          Result   Run time
 =====================================  ===============  =======  ==========
-top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   38 s
-                                       285,791 cells
-start from X (pnr-gate-xstart)         the same         passed   10 s
+top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   29 s
+                                       320,343 cells
+start from X (pnr-gate-xstart)         the same         passed   11 s
 =====================================  ===============  =======  ==========
 
-The run times are those of the first run. Repeated on the same netlist,
-the two took 5 s and 1 s.
+On commit 12cb541, before the release RTL, the same checks passed on a
+netlist of 285,791 cells.
 
 In the start from X, every control output was known from the first clock
 of reset on, held the values of the interface specification in the clock
@@ -423,9 +423,6 @@ The following are open, each with its reason.
   every net routed in 242 s. It was not carried through fill,
   extraction and the equivalence check, and make pnr-acq PNR_SEED=2 was
   not run, so this is no release figure.
-- The netlist simulations of section 6 were measured on commit 12cb541
-  and were not run again on the release RTL, because the synthesis of the
-  whole of mub_top did not fit the time left after the layouts.
 - The die of each unit with macros is fixed in syn/config.mk. A unit whose
   cells grow past the room of its die, or whose RAM wrapper names its
   macros anew, needs a new core in syn/config.mk and its placement file
@@ -449,7 +446,7 @@ The following steps were not run:
   in for them;
 * make pnr as one run from a single export, as the units were laid out
   by make pnr-UNIT from the commits of section 4 as their RTL became
-  final, and make pnr-gate (section 8);
+  final, and make pnr-gate was run alone on the release RTL (section 6);
 * the layout flow with a second seed (PNR_SEED);
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
