@@ -56,25 +56,24 @@ Target                       Limit    Measured  Make target          Frames  Met
 ===========================  =======  ========  ===================  ======  ===
 Timestamp RMS, one path      100 ps   46.3 ps   target-ts            300     yes
 Timestamp p95, multipath     300 ps   210.5 ps  target-ts-multipath  300     yes
-BER 1e-3, QPSK, RTL loss     0.5 dB   0.00 dB   target-ber           288     yes
-BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.11 dB   target-ber           288     yes
+BER 1e-3, QPSK, RTL loss     0.5 dB   0.01 dB   target-ber           288     yes
+BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.07 dB   target-ber           288     yes
 BER QPSK, A +20, B -20 ppm   0.5 dB   0.09 dB   target-ber-offset    128     yes
 BER 16-QAM, A +20, B -20     0.5 dB   0.10 dB   target-ber-offset    160     yes
 BER QPSK, A -20, B +20 ppm   0.5 dB   0.08 dB   target-ber-offset    128     yes
 ===========================  =======  ========  ===================  ======  ===
 
 The timestamp figures were measured on 2026-12-20 from 19:03 to 19:18 UTC
-on commit 5ede85d, which holds the first-path RTL, and again from 19:41
-to 19:54 UTC on commit 82e2a46, the RTL at the freeze. Its rtl/ tree is
-that of the release commit 70d2620, and tb_targets and the timestamp
-targets did not change between the two. Both runs gave the same
-figures, except one frame at 0, 0 ppm that was not delivered on 82e2a46
-(section 3.3). On both commits make target-ts-multipath reports failed
-runs, because three of its frames carry a SHORT_EST flag (section 3.2). The 0 ppm BER figures were measured
-from 11:20 to 12:21 UTC on the working tree at commit 90adc78 with the
-estimate readout added, and the BER figures at the clock-offset limit from
-18:41 to 19:24 UTC on commit 73f881c (section 4). The machine was shared
-with other runs, so the wall-clock times are long.
+on commit 5ede85d, which holds the first-path RTL, and again from 19:41 to
+19:54 UTC on commit 82e2a46, the RTL at the freeze. Its rtl/ tree is that
+of the release commit 70d2620, and tb_targets and the timestamp targets
+did not change between the two. Both runs gave the same figures, except
+one frame at 0, 0 ppm that was not delivered on 82e2a46 (section 3.3). On
+both commits make target-ts-multipath reports failed runs, because three
+of its frames carry a SHORT_EST flag (section 3.2). All BER figures were
+measured from 20:00 to 20:44 UTC on a clone of commit 70d2620 (rtl tree
+5dbc5c1), the frozen RTL (section 4). The machine was shared with other
+runs, so the wall-clock times are long.
 
 3 Timestamp error
 =================
@@ -303,39 +302,38 @@ variance and amplifier gain only to size the added noise.
 The pair-to-pair step alone wraps beyond half a cycle per pair, which is
 about 30 ppm between the devices at a carrier ratio of 8, and the
 resampling and drift steps were added for the runs at the clock-offset
-limit. The 0 ppm figures of section 4.3 were measured before both. The
-model's tests (dv/model/tests/test_rx_drift.py) require the drift found at
-0 ppm to stay below 1e-7, which moves a 1,500-octet frame's end by less
-than 0.03 sample, the drift at 40 ppm to be found within 1e-7 and the
-unwrapped carrier within 2e-5 radian per sample.
+limit. The model's tests (dv/model/tests/test_rx_drift.py) require the
+drift found at 0 ppm to stay below 1e-7, which moves a 1,500-octet frame's
+end by less than 0.03 sample, the drift at 40 ppm to be found within 1e-7
+and the unwrapped carrier within 2e-5 radian per sample.
 
 4.3 Results
 -----------
 
-The run (make target-ber) took 60 min 28 s of wall-clock time on the
-loaded machine, with 3 simulations and then 3 float decodes in parallel.
-All 72 runs passed, and every frame of both receivers was delivered with
-a good header. The amplifier gain was still from the first estimate pair
-to the end of every frame. The points are given in the following table.
-The last column is the float receiver on the same samples with the noise
-raised by 0.5 dB.
+The run (make target-ber) was made from 20:09 to 20:41 UTC on a clone of
+commit 70d2620 (rtl tree 5dbc5c1, the frozen RTL), with 3 simulations and
+then 3 float decodes in parallel. All 72 runs passed, and every frame of
+both receivers was delivered with a good header. The amplifier gain was
+still from the first estimate pair to the end of every frame. The points
+are given in the following table. The last column is the float receiver
+on the same samples with the noise raised by 0.5 dB.
 
 =======  ======  ======  ========  ======  ========  ==============
 Mapping  Eb/N0   RTL     RTL BER   Float   Float     Float errors,
                  errors            errors  BER       noise +0.5 dB
 =======  ======  ======  ========  ======  ========  ==============
-QPSK     6.5     3,647   6.33e-3   3,492   6.06e-3   5,164
-QPSK     7.0     2,379   4.13e-3   2,312   4.01e-3   3,498
-QPSK     7.5     1,412   2.45e-3   1,359   2.36e-3   2,281
-QPSK     8.0     778     1.35e-3   781     1.36e-3   1,385
-QPSK     8.5     459     7.97e-4   454     7.88e-4   768
-QPSK     9.0     269     4.67e-4   264     4.58e-4   493
-16-QAM   10.5    3,217   5.59e-3   3,005   5.22e-3   4,211
-16-QAM   11.0    2,121   3.68e-3   1,981   3.44e-3   2,938
-16-QAM   11.5    1,506   2.61e-3   1,461   2.54e-3   2,114
-16-QAM   12.0    808     1.40e-3   719     1.25e-3   1,168
-16-QAM   12.5    614     1.07e-3   562     9.76e-4   897
-16-QAM   13.0    374     6.49e-4   330     5.73e-4   573
+QPSK     6.5     3,549   6.16e-3   3,446   5.98e-3   5,174
+QPSK     7.0     2,245   3.90e-3   2,218   3.85e-3   3,313
+QPSK     7.5     1,416   2.46e-3   1,385   2.40e-3   2,219
+QPSK     8.0     780     1.35e-3   803     1.39e-3   1,350
+QPSK     8.5     448     7.78e-4   429     7.45e-4   782
+QPSK     9.0     268     4.65e-4   271     4.70e-4   490
+16-QAM   10.5    3,242   5.63e-3   3,008   5.22e-3   4,175
+16-QAM   11.0    2,140   3.72e-3   1,990   3.45e-3   2,974
+16-QAM   11.5    1,421   2.47e-3   1,313   2.28e-3   2,011
+16-QAM   12.0    858     1.49e-3   763     1.32e-3   1,277
+16-QAM   12.5    664     1.15e-3   606     1.05e-3   878
+16-QAM   13.0    332     5.76e-4   292     5.07e-4   503
 =======  ======  ======  ========  ======  ========  ==============
 
 The points at a BER of 1e-3 and the outcome are given in the following
@@ -344,14 +342,17 @@ table.
 =======  ========  ========  ==========  ===================  ===
 Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
 =======  ========  ========  ==========  ===================  ===
-QPSK     8.28 dB   8.28 dB   +0.00 dB    -0.02 to +0.03 dB    yes
-16-QAM   12.45 dB  12.56 dB  +0.11 dB    +0.05 to +0.19 dB    yes
+QPSK     8.26 dB   8.27 dB   +0.01 dB    -0.02 to +0.03 dB    yes
+16-QAM   12.53 dB  12.60 dB  +0.07 dB    +0.04 to +0.10 dB    yes
 =======  ========  ========  ==========  ===================  ===
 
 Both mappings meet the target. At every point the RTL also made fewer bit
 errors than the float receiver with the noise raised by 0.5 dB. The
-16-QAM curves of both receivers flatten between 12 and 13 dB, so its
+16-QAM curves of both receivers flatten between 12 and 12.5 dB, so its
 interpolated points depend more on the point spacing than the QPSK ones.
+An earlier run on the working tree at commit 90adc78, with the float
+receiver before its carrier unwrapping and drift steps, gave +0.00 dB
+(QPSK) and +0.11 dB (16-QAM) on the same seeds.
 
 4.4 Results at the clock-offset limit
 -------------------------------------
@@ -378,9 +379,11 @@ Scoring                   dv/scripts/ber_compare.py --conditions
                           qpsk:20:-20,16qam:20:-20,qpsk:-20:20
 ========================  =================================================
 
-The run (make target-ber-offset) took 43 minutes of wall-clock time from
-18:41 UTC on a snapshot of commit 73f881c (rake unit as in 94d74e3), with
-3 simulations and then 3 float decodes in parallel. All 52 runs passed,
+The run (make target-ber-offset) was made from 20:00 to 20:44 UTC on a
+clone of commit 70d2620 (rtl tree 5dbc5c1, the frozen RTL), with 3
+simulations and then 3 float decodes in parallel. A first run on commit
+73f881c (rake unit as in 94d74e3), from 18:41 to 19:24 UTC, gave the same
+ADC records and the same counts at every point. All 52 runs passed,
 every frame of both receivers was delivered with a good header, and the
 amplifier gain was still from the first estimate pair to the end of every
 frame. The float receiver found the drift between the devices within
@@ -425,8 +428,6 @@ raised by 0.5 dB. The float receiver's crossings lie within 0.15 dB of
 its 0 ppm crossings of section 4.3, so its drift tracking costs it no
 measurable loss. 416 frames were decoded by each receiver, 32 per point,
 which puts 200 to 1,000 bit errors into the points around 1e-3.
-The rake unit's final RTL (bf9e264) differs from the measured one in
-pipeline timing only, and on it the short runs of section 4.5 were made.
 
 4.5 Short runs
 --------------
@@ -491,9 +492,9 @@ bits, and no header was lost.
 
 make target-rate5 was repeated from 19:25 to 19:48 UTC on commit a94797c,
 which holds the final rake unit (bf9e264). The RTL failed the same 19
-frames, with no other failure and no header lost. Its records were not
-decoded by the float receiver before this document was closed, so the
-float receiver's figures are those of the first run.
+frames, with no other failure and no header lost. Its float decode was
+stopped to free the machine for the BER runs on the frozen RTL (section
+4), so the float receiver's figures are those of the first run.
 
 5.3 Cause of the RTL's extra failures
 -------------------------------------
@@ -589,15 +590,10 @@ The following are open for the measured targets.
   with at most one bin step in the estimate (first-path unit
   description, section 5). Frames with more steps, such as N_cir 64 at
   40 ppm, keep a bias that depends on the sample fraction.
-* The 16-QAM BER curves of both receivers flatten between 12 and 13 dB, so
-  the 16-QAM crossing depends on the point spacing (section 4.3).
-* The 0 ppm BER figures were measured before the float receiver's carrier
-  unwrapping and drift steps were added and have not been measured again
-  (section 4.2).
+* The 16-QAM BER curves of both receivers flatten between 12 and 12.5 dB,
+  so the 16-QAM crossing depends on the point spacing (section 4.3).
 * The BER rows at the clock-offset limit use 32 frames per point, fewer
-  than the 48 of the 0 ppm rows, and were measured on the rake unit of
-  94d74e3. The final rake unit (bf9e264) differs in pipeline timing only
-  and was run only in the short runs of section 4.5.
+  than the 48 of the 0 ppm rows.
 * At rate code 5 on an ideal channel the RTL fails 1.4e-2 of 1,500-octet
   frames, on the final rake unit as before, and the float receiver 6.7e-3
   of the same frames (target-rate5, section 5). The RTL's extra failures
