@@ -10,7 +10,9 @@ BUILD       ?= build
 PNR_BUILD   ?= $(BUILD)/pnr
 PNR_SRC     ?= $(PNR_BUILD)/src
 PNR_CORES   ?= 3
-PNR_SEED    ?= 1
+# The router's seed of every unit is set in the flow settings; PNR_SEED
+# overrides it for one attempt
+PNR_SEED    ?=
 PNR_CONFIG  ?= syn/config.mk
 PNR_SDC     ?= syn/mub_top.sdc
 
@@ -91,14 +93,13 @@ define flow_make
 	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)/flow) \
 	  OPENROAD_EXE=$(ROUTER_EXE) \
 	  NUM_CORES=$(PNR_CORES) \
-	  OR_SEED=$(PNR_SEED) \
+	  $(if $(PNR_SEED),OR_SEED=$(PNR_SEED)) \
 	  $(PNR_FLOW_VARS)
 endef
 
 # The flow always remakes its synthesis step from SYNTH_NETLIST_FILES, so a
 # second call starts again from the floorplan. flow.done holds the exit code
-# and the run time in seconds. Where the route ends with violations, the
-# routed design is timed on estimated wires for the record.
+# and the run time in seconds.
 .SECONDEXPANSION:
 $(PNR_BUILD)/%/flow.done: $(PNR_BUILD)/%/syn.done $(PNR_CONFIG) syn/layout_report.tcl \
                           $$(wildcard $$(dir $(PNR_CONFIG))mub_$$*_macros.tcl)
@@ -112,10 +113,6 @@ $(PNR_BUILD)/%/flow.done: $(PNR_BUILD)/%/syn.done $(PNR_CONFIG) syn/layout_repor
 	echo "$$status $$(( $$(date +%s) - start ))" > $(abspath $@); \
 	if [ $$status -ne 0 ]; then \
 	  tail -20 $(abspath $(PNR_BUILD)/$*/flow.log); \
-	  if [ -f $(abspath $(call FLOW_RESULTS,$*))/5_route.odb ]; then \
-	    $(call flow_make,$*) run RUN_SCRIPT=$(abspath syn/layout_estimate.tcl) \
-	      > $(abspath $(PNR_BUILD)/$*/estimate.log) 2>&1; \
-	  fi; \
 	fi
 
 $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%: $(PNR_BUILD)/%/flow.done

@@ -137,10 +137,6 @@ def unit_row(build, unit):
 
     flow = read_done(base / "flow.done")
     summary = read_summary(reports / "layout_summary.txt")
-    estimated = False
-    if not summary:
-        summary = read_summary(reports / "layout_estimate.txt")
-        estimated = bool(summary)
     violations = route_violations(logs / "5_2_route.log")
     markers = drc_markers(reports / "5_route_drc.rpt")
     eq = read_done(base / "eq.done")
@@ -152,8 +148,6 @@ def unit_row(build, unit):
         misses.append(f"layout flow exit {flow[0]}")
     if flow is not None and not summary:
         misses.append("no layout summary")
-    if estimated:
-        misses.append("slack only on placement-estimated wires")
     if flow is None:
         pass
     elif violations is None:
@@ -190,7 +184,6 @@ def unit_row(build, unit):
         "open_nets": summary.get("open_nets", "-"),
         "drc": "-" if violations is None else violations,
         "slacks": slacks,
-        "estimated": estimated,
         "flow_s": "-" if flow is None else flow[1],
         "eq": "-" if eq is None else ("equal" if eq[0] == 0 else f"exit {eq[0]}"),
         "eq_s": "-" if eq is None else eq[1],
@@ -211,10 +204,10 @@ def gate_row(build, name, folder):
     return {"check": name, "seconds": "-" if done is None else done[1], "misses": misses}
 
 
-def slack_text(value, estimated=False):
+def slack_text(value):
     if value is None:
         return "-"
-    return f"{value:.1f}" + ("e" if estimated else "")
+    return f"{value:.1f}"
 
 
 def main():
@@ -234,7 +227,7 @@ def main():
         lines.append("%-9s %7s %6s %16s %5s %4s %9s %8s %9s %8s %7s %11s %5s" % (
             row["unit"], row["cells"], row["macros"], row["die_um"].replace(" ", ""),
             row["open_nets"], row["drc"],
-            *(slack_text(slacks[key], row["estimated"])
+            *(slack_text(slacks[key])
               for key in ("setup_wns_WC", "hold_wns_WC", "setup_wns_BC", "hold_wns_BC")),
             row["flow_s"], row["eq"], row["eq_s"]))
 
