@@ -80,6 +80,9 @@ macro halo                 2 um on the pin  room for the wires that leave the
                                             (section 7)
 hold margin                5 ps             room for the extracted wires after
                                             the repair
+router seed (OR_SEED)      1, and 2 for     seed 1 left two violations in
+                           mub_acq          mub_acq on the release RTL
+                                            (section 7.2)
 =========================  ===============  ===================================
 
 The clock, the port delays and their minimum and maximum values come from
@@ -166,7 +169,8 @@ mub_rake  left edge                         u_store rows 0 to 2
 
 The results of each unit are given in the following tables, each measured
 by make pnr-UNIT. The release RTL is that of commit 70d2620 (RTL tree
-5dbc5c1), from which mub_fp and mub_acq were laid out. The other units
+5dbc5c1), from which mub_fp and mub_acq were laid out, mub_acq from
+commit 227ea5e with the router seed of section 2. The other units
 were laid out from the earlier commit given in the first table. Their
 netlists, synthesized again from the release RTL by the same script, are
 identical byte for byte to the ones laid out, so their layouts are those
@@ -186,7 +190,7 @@ mub_rx    4089be2  18,625    8       109.32    0           0      609
 mub_tx    4089be2  27,010    8       122.46    0           0      790
 mub_fp    release  55,134    0       137.56    0           0      521
 mub_cir   7a680f6  59,608    24      180.70    0           0      1,231
-mub_acq   release  71,558    20      224.10    2           0      1,327
+mub_acq   release  71,558    20      224.10    0           0      1,148
 mub_rake  83985aa  137,732   6       233.34    0           0      966
 ========  =======  ========  ======  ========  ==========  =====  ========
 
@@ -204,18 +208,13 @@ mub_rx    1,378.3   36.6     1,585.5   7.7      equal        69
 mub_tx    675.6     42.0     1,419.5   8.1      equal        72
 mub_fp    1,449.3   36.9     1,775.2   6.2      equal        539
 mub_cir   1,023.4   32.5     1,572.4   7.1      equal        60
-mub_acq   810.9     26.2     1,482.1   4.7      equal        67
+mub_acq   811.1     26.2     1,482.4   4.7      equal        156
 mub_rake  159.6     39.0     1,154.1   6.9      equal        702
 ========  ========  =======  ========  =======  ===========  =========
 
-Seven units meet the requirements of the release: every net is routed
-with no router violation, setup and hold slack is positive at both
-corners, and the routed netlist is equal to the RTL. mub_acq misses on
-the release RTL by two router violations (section 8). Its extraction
-accepted the route, so its slack is from extracted wires like the
-others. A unit whose flow stops at extraction is timed instead on wires
-estimated from its placement (syn/layout_estimate.tcl), which make
-pnr-report marks with an e. No unit of the tables needed it. The flow
+Every unit meets the requirements of the release: every net is routed
+with no router violation, setup and hold slack from extracted wires is
+positive at both corners, and the routed netlist is equal to the RTL. The flow
 time is the wall time of the layout flow on three cores
 (two for mub_fp) of a machine shared with other jobs, and varies with its
 load.
@@ -381,6 +380,7 @@ mub_acq   2        as 1, 30% core                    1,361
 mub_acq   3        placement file                    0 on commit 4089be2,
                                                      2 on the release
                                                      RTL
+mub_acq   4        as 3, router seed 2               0 on the release RTL
 mub_rake  1        macros by the placer, 40% core    203
 mub_rake  2        as 1, 30% core                    0 on commit 90adc78;
                                                      544 and a net open
@@ -396,8 +396,11 @@ later steps of the approach were not applied: the load at the pin edge
 settings of the flow are as before. Attempt 3 was made on commit 4089be2
 for mub_rx, mub_tx, mub_cir and mub_acq, and repeated with the same
 settings on the later RTL of mub_cir (commit 7a680f6), with the same
-result, and of mub_acq (the release RTL), which left 2 violations
-(section 8). On mub_rake it was made on commit 83985aa, after a first
+result, and of mub_acq (the release RTL), which left 2 violations, an
+M5 end-of-line keep-out between two nets that leave neighbouring pins of
+u_metric column 2, row 2 on the M5 track 12 nm outside the pin edge.
+Attempt 4 on mub_acq changed only the router's seed (make pnr-acq
+PNR_SEED=2, now set for mub_acq in syn/config.mk) and routed clean. On mub_rake it was made on commit 83985aa, after a first
 run on commit 4089be2 had been stopped by hand at global routing, when
 the rake RTL became final. In the routed DEFs of attempt 3 on commit
 4089be2, every macro pin of mub_rx, mub_tx and mub_cir (1,680, 1,680 and
@@ -409,20 +412,6 @@ pin.
 
 The following are open, each with its reason.
 
-- mub_acq misses on the release RTL. Its route left 2 router violations,
-  an M5 end-of-line keep-out between two nets that leave neighbouring
-  pins of u_metric column 2, row 2 on the M5 track 12 nm outside the pin
-  edge, at (212.56, 122.18) um. Every net is routed, the slack from
-  extracted wires is positive at both corners, and the same settings
-  routed the RTL of commit 4089be2 with no violation. The acquisition RTL
-  changed at the freeze (commit fa19765), this route ended at 20:04 UTC,
-  and a full second attempt did not fit the time left. The route step
-  alone was run again by hand on a copy of the placed design of make
-  pnr-acq with the router's seed at 2 (OR_SEED, the flow's variable that
-  only the route reads, set by PNR_SEED) and ended with 0 violations and
-  every net routed in 242 s. It was not carried through fill,
-  extraction and the equivalence check, and make pnr-acq PNR_SEED=2 was
-  not run, so this is no release figure.
 - The die of each unit with macros is fixed in syn/config.mk. A unit whose
   cells grow past the room of its die, or whose RAM wrapper names its
   macros anew, needs a new core in syn/config.mk and its placement file
@@ -447,7 +436,7 @@ The following steps were not run:
 * make pnr as one run from a single export, as the units were laid out
   by make pnr-UNIT from the commits of section 4 as their RTL became
   final, and make pnr-gate was run alone on the release RTL (section 6);
-* the layout flow with a second seed (PNR_SEED);
+* the layout flow with a second seed on any unit but mub_acq;
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
 * the equivalence of the synthesized netlist of mub_top against the RTL

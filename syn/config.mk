@@ -74,6 +74,16 @@ export HOLD_SLACK_MARGIN  ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 
 # ------------------------------------------------------------------------------
+# Routing
+# ------------------------------------------------------------------------------
+# The router's seed. With seed 1 the route of mub_acq left two M5 end-of-line
+# violations at one macro pin edge, and seed 2 routed it clean.
+export OR_SEED ?= 1
+ifeq ($(DESIGN_NAME),mub_acq)
+export OR_SEED = 2
+endif
+
+# ------------------------------------------------------------------------------
 # Reports
 # ------------------------------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)layout_report.tcl)

@@ -3,7 +3,7 @@
 # =============================================================================
 
 # Sourced at the end of the flow's final report, with the extracted
-# parasitics already read, or by layout_estimate.tcl.
+# parasitics already read.
 
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
