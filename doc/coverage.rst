@@ -106,51 +106,48 @@ known.
 =========
 
 The figures below were measured by ``make coverage`` as part of a CI run
-(.ci/run) from a fresh clone of commit 1b50220 on 20 December 2026, with
-eight job slots on an 8-core machine shared with other jobs. The first
-seed of every entry of the lists unit_acq, unit_cir, unit_fe, unit_fp,
-unit_host, unit_rake, unit_rx, unit_tx, top and integ was run, and every
-seed of the two entries with a known issue, 161 runs in all. 158 runs
-passed and the three runs of the known-issue entries failed as listed
-(section 5). The target took 39 minutes of wall time beside the other
-CI steps and 3,429 processor seconds, of which the eleven builds took
-1,730 and the runs 1,691.
+(.ci/run) from a fresh clone of commit 92877fd, whose RTL is that of
+release 1.0, on 20 December 2026, with eight job slots on an 8-core
+machine shared with other jobs. The first seed of every entry of the
+lists unit_acq, unit_cir, unit_fe, unit_fp, unit_host, unit_rake,
+unit_rx, unit_tx, top and integ was run, and every seed of the entry with
+a known issue, 169 runs in all. 168 runs passed and the one run of the
+known-issue entry failed as listed (section 5). The target took 30
+minutes of wall time beside the other CI steps and 3,392 processor
+seconds.
 
 Coverage by unit, after exclusions, is given in the following table.
 
 =========  ================  ========  ================  ==========
 Unit       Lines hit/total   Line %    Branches hit/all  Branch %
 =========  ================  ========  ================  ==========
-acq        849/875           97.0      288/306           94.1
-cir        624/624           100.0     206/207           99.5
+acq        894/917           97.5      304/321           94.7
+cir        610/610           100.0     202/203           99.5
 common     4/4               100.0     2/2               100.0
 fe         425/426           99.8      302/303           99.7
-fp         205/205           100.0     59/59             100.0
-host       484/485           99.8      193/194           99.5
-rake       669/676           99.0      270/276           97.8
+fp         217/217           100.0     69/69             100.0
+host       483/484           99.8      193/194           99.5
+rake       842/857           98.2      337/354           95.2
 rx         683/683           100.0     266/274           97.1
 tx         629/633           99.4      238/239           99.6
-Total      4572/4611         99.2      1824/1860         98.1
+Total      4787/4831         99.1      1913/1959         97.7
 =========  ================  ========  ================  ==========
 
-Without exclusions the totals are 4581/4650 lines (98.5%) and 1833/1906
-branches (96.2%). Of the 87 cover points listed by entries of top.yaml,
-84 were hit. The three missed points are listed only by the known-issue
-entries, and the target failed on them (section 5).
+Without exclusions the totals are 4796/4870 lines (98.5%) and 1922/2005
+branches (95.9%). All 89 cover points listed by entries of top.yaml
+were hit.
 
 4.1 Lowest file
---------------
+---------------
 
-The lowest file is rtl/acq/mub_acq_freq.sv at 89.6% of its branches
-(92.7% of its lines), the only file under 90%. Its missed points are
-given in the following table. They are gaps of the tests, not
-unreachable code, and none of them is excluded.
+The lowest file is rtl/acq/mub_acq_freq.sv at 90.4% of its branches
+(93.9% of its lines). Its missed points are given in the following table.
+They are gaps of the tests, not unreachable code, and none of them is
+excluded.
 
 ==================  ===========================================================
 Lines               Not reached because
 ==================  ===========================================================
-415 to 417          No test has a coarse offset beyond the 560 kHz limit, so
-                    the reject path never runs.
 443 to 446          The refined frequency word never saturated.
 479 to 484, 486,    The tests use only a few carrier-ratio settings, so the
 487                 items of this table for the others are never selected.
@@ -159,21 +156,19 @@ Lines               Not reached because
 
 The other points not hit are listed by the target at the end of its
 report. They include the drift and centre saturation of
-rtl/rake/mub_rake_center.sv (reached only beyond about 1,950 ppm) and
-four branches of the acquisition control.
+rtl/rake/mub_rake_center.sv (reached only beyond about 1,950 ppm), a few
+saturation and clamp arms of the rake's tracking and four branches of the
+acquisition control.
 
 5 Failures and gaps
 ===================
 
-dv/coverage/known_issues.txt lists no run. The runs that failed are
-those of the two top.yaml entries that carry a known issue and fail in
-the simulator as well: top_rx_hdr_gap_low (seed 1) and
-top_rx_short_est_group (seeds 1 and 2). They add no data, and the cover
-points that only they list (rx_hdr_gap_track_at_preamble,
-rx_short_est_taken_1 and rx_short_est_taken_2) were hit by no passing
-run, so the target failed. The rule that a listed point must be hit is
-kept, and whether a point listed only by a known-issue entry should fail
-the target is open.
+dv/coverage/known_issues.txt lists no run. The run that failed is that
+of the top.yaml entry that carries a known issue and fails in the
+simulator as well: top_rx_hdr_gap_low (seed 1). It adds no data. Its
+cover points are also listed by its own seed 2, which passed, and every
+one was hit. A cover point listed only by runs that fail as
+known issues would be reported as unmet without failing the target.
 
 The following were not run or are not measured:
 

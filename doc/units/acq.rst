@@ -209,7 +209,7 @@ last eight signs agree with the pattern in at least 7 places, and
 tl.sfd_idx is its peak_idx plus 1,026.
 
 Each of those eight pairs must also keep at least half the track's level.
-The magnitude of a pair is max(|x|, |y|) + min(|x|, |y|) / 2 of the rails
+The magnitude of a pair is max(abs(x), abs(y)) + min(abs(x), abs(y)) / 2 of the rails
 of its C_a mean, and the level starts at the magnitude of pair_num 1 and
 moves by one eighth of the difference with every later pair. A real SFD
 repeats the preamble's magnitude with its signs turned, while a track on
@@ -356,52 +356,52 @@ front-end samples, and the inserted delay, offset and frame layout. The
 tests are listed in dv/tests/unit_acq.yaml and run with make test-sim
 TESTS=unit_acq. They are given in the following table.
 
-==================  ============================================================
-Test                Checks
-==================  ============================================================
-acq_basic           C_a and C_b of 2,400 samples equal to the direct correlation,
-                    then the frame checks below with no offset
-acq_cfo_pos         frame checks at +319.5 kHz, carrier ratio 8
-acq_cfo_neg         frame checks at -319.5 kHz
-acq_missed          pair 1 missing, so pair 0 is not confirmed. One acquisition,
-                    first tracked pair k = 4 or later
-acq_early_sfd       armed nine pairs late, SFD inside the channel estimate, header
-                    ended by rxhdr.stop
-acq_noise           noise at a threshold of three times the noise mean until
-                    three false alarms or 300 pairs, with at least one false
-                    alarm, every false alarm ended and no SFD, then a frame
-acq_abort           abort in mid-preamble, tl.abort, holds released, o_corr.valid
-                    low for 339 to 345 clocks, then a frame
-acq_late_arm        twelve frames at +319.5 kHz, -3 dB per sample, with an echo
-                    at -3 dB 20 samples after the first path, the search started
-                    0 to 66 samples after the a peak of pair 2. Frame checks on
-                    the first path, first tracked pair k = 4 or 5
-acq_fraction_edge   frame checks over 64 pairs at fractional delays of 0 to 3
-                    and 60 to 63 sixty-fourths
-acq_data            header and payload of a rate-5 frame from the reference model
-                    alone at 15 dB per sample. Every false alarm ended within 10
-                    pairs, no SFD
-acq_capture         a frame 20 dB stronger starts while a frame at -15 dB is
-                    tracked, with its sidelobe at +494 samples on the tracked
-                    peak. The weak track ends within four pairs, frame checks on
-                    the strong frame
-acq_capture_aligned as acq_capture with the strong frame's a peak 0 (seeds 1 and
-                    2) and 3 (seed 1) samples from the tracked peak. The weak
-                    track ends within four pairs of the strong frame, whose SFD
-                    is found with est_start on pair_num 4
-acq_hdr_gap         a recorded rate-0 frame at 15 dB per sample and 150 kHz,
-                    payload 1, 4, 7, 10, 13 and 40 octets (2 to 6 and 15
-                    blocks), rxhdr.stop up to one block after the header
-                    section, then a frame 300, 682, 1,365 and 2,730 clocks after
-                    its last sample. The restart on the stop, every track
-                    ended, no track off the second frame's path for more than
-                    four of its pairs, and the second frame's SFD within 0.75
-                    sample
-acq_sfd_level       SFD pairs at 0.4 of the preamble's amplitude refused, the
-                    frame ended at the SFD time-out, then SFD pairs at 0.7
-                    accepted with the frame checks, at -3 dB per sample
-acq_basic_randinit  acq_basic from a random initial state of mub_acq
-==================  ============================================================
+=========================  ============================================================
+Test                       Checks
+=========================  ============================================================
+acq_basic                  C_a and C_b of 2,400 samples equal to the direct correlation,
+                           then the frame checks below with no offset
+acq_cfo_pos                frame checks at +319.5 kHz, carrier ratio 8
+acq_cfo_neg                frame checks at -319.5 kHz
+acq_missed                 pair 1 missing, so pair 0 is not confirmed. One acquisition,
+                           first tracked pair k = 4 or later
+acq_early_sfd              armed nine pairs late, SFD inside the channel estimate, header
+                           ended by rxhdr.stop
+acq_noise                  noise at a threshold of three times the noise mean until
+                           three false alarms or 300 pairs, with at least one false
+                           alarm, every false alarm ended and no SFD, then a frame
+acq_abort                  abort in mid-preamble, tl.abort, holds released, o_corr.valid
+                           low for 339 to 345 clocks, then a frame
+acq_late_arm               twelve frames at +319.5 kHz, -3 dB per sample, with an echo
+                           at -3 dB 20 samples after the first path, the search started
+                           0 to 66 samples after the a peak of pair 2. Frame checks on
+                           the first path, first tracked pair k = 4 or 5
+acq_fraction_edge          frame checks over 64 pairs at fractional delays of 0 to 3
+                           and 60 to 63 sixty-fourths
+acq_data                   header and payload of a rate-5 frame from the reference model
+                           alone at 15 dB per sample. Every false alarm ended within 10
+                           pairs, no SFD
+acq_capture                a frame 20 dB stronger starts while a frame at -15 dB is
+                           tracked, with its sidelobe at +494 samples on the tracked
+                           peak. The weak track ends within four pairs, frame checks on
+                           the strong frame
+acq_capture_aligned        as acq_capture with the strong frame's a peak 0 (seeds 1 and
+                           2) and 3 (seed 1) samples from the tracked peak. The weak
+                           track ends within four pairs of the strong frame, whose SFD
+                           is found with est_start on pair_num 4
+acq_hdr_gap                a recorded rate-0 frame at 15 dB per sample and 150 kHz,
+                           payload 1, 4, 7, 10, 13 and 40 octets (2 to 6 and 15
+                           blocks), rxhdr.stop up to one block after the header
+                           section, then a frame 300, 682, 1,365 and 2,730 clocks after
+                           its last sample. The restart on the stop, every track
+                           ended, no track off the second frame's path for more than
+                           four of its pairs, and the second frame's SFD within 0.75
+                           sample
+acq_sfd_level              SFD pairs at 0.4 of the preamble's amplitude refused, the
+                           frame ended at the SFD time-out, then SFD pairs at 0.7
+                           accepted with the frame checks, at -3 dB per sample
+acq_basic_randinit         acq_basic from a random initial state of mub_acq
+=========================  ============================================================
 
 The frame checks are: every tracked peak within one sample of the
 inserted one, every valid pair sign and b sign, every pair reported
