@@ -87,7 +87,9 @@ apb             mub_host                      k-induction, 4     PASS         3 
 host_cir        mub_host_regs                 k-induction, 10    PASS         3 s
 ==============  ============================  =================  ===========  ========
 
-The run times were measured by one ``make formal BUILD=build/formal``,
+Every proof and SVA rerun passed again in the CI run (.ci/run) of commit
+92877fd, whose RTL is that of release 1.0, in 219 processor seconds. The
+run times were measured by one ``make formal BUILD=build/formal``,
 which runs the proofs one after another and took 194 s with the SVA
 reruns, on a shared machine whose load average fell from about 40 to 17 on
 8 cores during the run. The six parts of rx_buf_space took from 3 s
