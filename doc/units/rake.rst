@@ -722,6 +722,29 @@ SFD reference left at the floor of the peak   frac_flip
   1, blocks 8 to 239) and 0.1 % in single, so the unit's own pilot-to-data
   scale shows no such bias. The present design has not been measured in
   the BER bench.
+- The 1.2 % comes from the front end's DC removal. Its estimate follows the
+  preamble, whose samples have a mean of 1/32 of the preamble amplitude
+  over each pair, and is held from the first estimate pair to the end of
+  the frame, so 0.25 to 0.40 DAC units times the channel's DC gain are
+  taken off every payload sample. Only Hadamard column 0 has a nonzero sum,
+  so all of it falls on pilot 0. On the RTL of commit 70d2620 in the bench
+  of make target-rate5 (seed 10001, frames 0 to 19, 3,360 payload blocks,
+  probe in an uncommitted copy), position 0 came out 5.0 % below the data
+  gain against the transmitted DAC values and positions 4, 8 and 12 within
+  0.13 %. sym.amp was 0.988 of the output data gain (0.9915 on frame 13,
+  0.9864 on frame 19) and followed the pilot magnitude to 0.012 % with g
+  constant, so the ratio smoothing, the energy term and the 64-QAM levels
+  are not involved. The float receiver and the unit testbench have no DC
+  removal. The proposed fix takes the pilot sum from pilots 4, 8 and 12
+  (``-c[4] + c[8] - c[12]``, magnitude constant 26,531 in place of
+  19,898), whose columns sum to zero. A copy of the RTL with it gave 1.0001
+  on the probed frames and failed 17 of the 1,350 frames against 19
+  (measured results, section 5), with 5 of the 11 frames that only the
+  RTL failed recovered and 3 others lost. With the DC estimate forced to
+  zero instead, the ratio was 1.0002 and 20 frames failed. Frame 19 decoded in both, but the bias
+  accounts for little of the RTL's excess over the float receiver, whose
+  cause is still open. The fix costs 1.25 dB of pilot energy per block and
+  has not been run in the unit or integration tests.
 - At 25 dB per sample and -40 ppm (integ_offset_limit_qam64_negative) the
   symbol SNR against the transmitted symbols fell by about 0.7 dB, because
   sym.amp follows the gain less closely there (0.95 % rms against 0.60 %
