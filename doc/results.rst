@@ -517,10 +517,17 @@ bias alone, and frame 13 also needs the RTL's remaining difference from
 the float receiver's symbols (0.45 to 0.51 RMS per rail, against about 4.3
 RMS of converter distortion in both). The receive back end's demapper and
 the front end's rounding were checked on the same frames and change no
-bit. sym.amp is near 4,400 at rate code 5, so the truncations in the
-amplitude path of the rake unit (under one output unit) do not explain
-the bias, and its cause has not been found (rake unit description, known
-issues).
+bit. The bias comes from the front end's DC estimate, which learns the
+preamble's own mean (1/32 of its amplitude) and holds it to the end of
+the frame. The offset it leaves in every payload sample despreads onto
+code position 0 alone, which is pilot 0, so that pilot's gain is 0.950 of
+the data gain and the pilot sum, from which sym.amp is taken, 0.988. The
+float receiver works on the raw ADC samples and sees no such offset. A
+pilot sum of pilots 4, 8 and 12 alone, whose code columns cancel a
+constant offset, gave a sym.amp within 0.01 % of the data gain in a copy
+of the RTL, and 17 failed frames of the 1,350 instead of 19, a difference
+within the spread of these counts. The rest of the RTL's extra failures
+is not traced (rake unit description, known issues).
 
 5.4 Converter floor
 -------------------
@@ -597,8 +604,9 @@ The following are open for the measured targets.
 * At rate code 5 on an ideal channel the RTL fails 1.4e-2 of 1,500-octet
   frames, on the final rake unit as before, and the float receiver 6.7e-3
   of the same frames (target-rate5, section 5). The RTL's extra failures
-  come from sym.amp, which was found about 1.2 % low against the data
-  symbols, for a reason not yet found. The float receiver's failures come
+  come in part from sym.amp, about 1.2 % low against the data symbols
+  because the front end's held DC estimate falls on pilot 0, and the rest
+  is not traced (section 5.3). The float receiver's failures come
   from the converter chain, mostly the ADC, and no transmit scale or
   amplifier gain tried in the model removes them.
 * The air interface specification, section 11, gives one failed frame in
