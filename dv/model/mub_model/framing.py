@@ -128,3 +128,27 @@ def frame_samples(n_rep, n_header, n_payload):
 
 def sfd_offset(n_rep):
     return PAIR_SAMPLES * (n_rep + 8)
+
+
+# ------------------------------------------------------------------------------
+# STS frames
+# ------------------------------------------------------------------------------
+STS_GAP_SAMPLES = 1024
+STS_CHIP_SAMPLES = 4096
+STS_SEGMENT_SAMPLES = STS_GAP_SAMPLES + STS_CHIP_SAMPLES
+STS_SEGMENTS = {0: 1, 1: 2, 2: 4}
+
+
+def sts_segments(code):
+    """N_seg of an STS_SEG code, None for the refused code 3."""
+    return STS_SEGMENTS.get(code)
+
+
+def sts_frame_samples(n_rep, n_seg):
+    """S = 2048 (N_rep + 8) + 5120 N_seg."""
+    return PAIR_SAMPLES * (n_rep + 8) + STS_SEGMENT_SAMPLES * n_seg
+
+
+def sts_chip_start(n_rep, segment):
+    """First sample of a segment's chips, after its gap."""
+    return sfd_offset(n_rep) + STS_SEGMENT_SAMPLES * segment + STS_GAP_SAMPLES

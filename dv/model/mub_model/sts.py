@@ -160,10 +160,16 @@ def chip_blocks(key, v, n_seg):
     return encrypt_blocks(key, counter_blocks(v, BLOCKS_PER_SEGMENT * n_seg))
 
 
-def chips(key, v, n_seg):
-    """STS chips of one frame, +1 for a zero bit, bit 7 of byte 0 first."""
-    bits = np.unpackbits(chip_blocks(key, v, n_seg).reshape(-1), bitorder="big")
+def chip_stream(key, v, count):
+    """The first count chips from block V_0 on, +1 for a zero bit, bit 7 of byte 0 first."""
+    blocks = encrypt_blocks(key, counter_blocks(v, -(-count // CHIPS_PER_BLOCK)))
+    bits = np.unpackbits(blocks.reshape(-1), bitorder="big")[:count]
     return 1 - 2 * bits.astype(np.int64)
+
+
+def chips(key, v, n_seg):
+    """STS chips of one frame of n_seg segments."""
+    return chip_stream(key, v, SEGMENT_CHIPS * n_seg)
 
 
 def key_words(value):

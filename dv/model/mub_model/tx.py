@@ -6,7 +6,7 @@ import dataclasses
 
 import numpy as np
 
-from . import framing
+from . import framing, sts
 from .codes import (CCDM_SIZE, MCIDS_SIZE, codeset_matrix, hadamard,
                     preamble_chips, scrambler_sequence)
 from .mapping import HEADER_RATE, RATES, map_bits
@@ -15,6 +15,7 @@ from .mapping import HEADER_RATE, RATES, map_bits
 # Amplitudes and DAC
 # ------------------------------------------------------------------------------
 PREAMBLE_AMPLITUDE = 10
+STS_AMPLITUDE = 10
 PILOT_VALUES = (10, -10, 10, -10)
 PILOT_POSITIONS = (0, 4, 8, 12)
 DATA_POSITIONS = tuple(m for m in range(MCIDS_SIZE) if m not in PILOT_POSITIONS)
@@ -178,3 +179,58 @@ def frame_samples(rate, mhr, payload, n_rep):
     """Return (complex DAC samples, SFD offset) of one frame."""
     frame = transmit(rate, mhr, payload, n_rep)
     return frame.samples, frame.sfd_offset
+
+
+# ------------------------------------------------------------------------------
+# STS frame
+# ------------------------------------------------------------------------------
+@dataclasses.dataclass
+class StsFrame:
+    key: bytes
+    v: int
+    n_rep: int
+    n_seg: int
+    chips: np.ndarray
+    iq: np.ndarray
+
+    @property
+    def samples(self):
+        return self.iq[:, 0] + 1j * self.iq[:, 1]
+
+    @property
+    def sfd_offset(self):
+        return framing.sfd_offset(self.n_rep)
+
+    @property
+    def num_samples(self):
+        return len(self.iq)
+
+    @property
+    def next_v(self):
+        """Counter value of the next STS frame."""
+        return sts.advance(self.v, self.n_seg)
+
+    def chip_start(self, segment):
+        return framing.sts_chip_start(self.n_rep, segment)
+
+
+def transmit_sts(key, v, n_rep, n_seg):
+    """Build one STS frame: preamble, SFD, then N_seg gaps each followed by 2,048 chips."""
+    if not framing.MIN_N_REP <= n_rep <= framing.MAX_N_REP:
+        raise ValueError(f"N_rep {n_rep} is outside 16 to 128")
+    if n_seg not in framing.STS_SEGMENTS.values():
+        raise ValueError(f"N_seg {n_seg} is not 1, 2 or 4")
+    key = sts.as_bytes(key)
+    v = sts.counter_value(v)
+    chips = sts.chips(key, v, n_seg)
+
+    # Preamble and SFD, then gap and chips per segment
+    parts = [PREAMBLE_AMPLITUDE * preamble_chips(n_rep)]
+    gap_chips = framing.STS_GAP_SAMPLES // SAMPLES_PER_CHIP
+    for segment in np.split(chips, n_seg):
+        parts.append(np.zeros(gap_chips, dtype=np.int64))
+        parts.append(STS_AMPLITUDE * segment)
+    rail = np.repeat(np.concatenate(parts), SAMPLES_PER_CHIP)
+    iq = np.stack([rail, np.zeros_like(rail)], axis=1).astype(np.int64)
+
+    return StsFrame(key=key, v=v, n_rep=n_rep, n_seg=n_seg, chips=chips, iq=iq)

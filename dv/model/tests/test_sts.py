@@ -6,7 +6,8 @@ import numpy as np
 import pytest
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
-from mub_model import sts
+from mub_model import framing, sts, transmit
+from mub_model.tx import transmit_sts
 
 # ------------------------------------------------------------------------------
 # FIPS-197 example vectors, typed from the standard
@@ -124,3 +125,60 @@ def test_frame_chips_extend_shorter_frames():
 def test_register_words():
     words = sts.key_words(bytes.fromhex(APPENDIX_KEY))
     assert words == [0x2B7E1516, 0x28AED2A6, 0xABF71588, 0x09CF4F3C]
+
+
+def test_chip_stream_any_length():
+    key = bytes(range(16))
+    frame = sts.chips(key, 77, 1)
+    for count in (1, 127, 128, 129, 2048):
+        assert np.array_equal(sts.chip_stream(key, 77, count), frame[:count])
+
+
+# ------------------------------------------------------------------------------
+# Transmit frames
+# ------------------------------------------------------------------------------
+def reference_chips(key, v, count):
+    """Chips from library counter-mode blocks, low word wrapped by hand."""
+    values = []
+    for j in range(-(-count // 128)):
+        block = (v & ~0xFFFFFFFF) | ((v + j) & 0xFFFFFFFF)
+        data = reference_ecb(key, block.to_bytes(16, "big"))
+        values += [1 - 2 * ((byte >> (7 - i)) & 1) for byte in data for i in range(8)]
+    return np.array(values[:count])
+
+
+@pytest.mark.parametrize("n_rep,n_seg", [(16, 1), (64, 2), (128, 4), (33, 4)])
+def test_sts_frame_layout(n_rep, n_seg):
+    rng = np.random.default_rng(n_rep + n_seg)
+    key = rng.integers(0, 256, 16, dtype=np.uint8).tobytes()
+    v = int.from_bytes(rng.integers(0, 256, 16, dtype=np.uint8).tobytes(), "big")
+    frame = transmit_sts(key, v, n_rep, n_seg)
+    sfd = 2048 * (n_rep + 8)
+    assert frame.sfd_offset == sfd
+    assert frame.num_samples == sfd + 5120 * n_seg
+    assert not frame.iq[:, 1].any()
+
+    # preamble and SFD as in a data frame
+    data_frame = transmit(3, b"", b"\x00", n_rep)
+    assert np.array_equal(frame.iq[:sfd], data_frame.iq[:sfd])
+
+    # gap, then chips times 10, each held two samples
+    expected = reference_chips(key, v, 2048 * n_seg)
+    for segment in range(n_seg):
+        start = sfd + 5120 * segment
+        assert not frame.iq[start:start + 1024].any(), segment
+        rail = frame.iq[start + 1024:start + 5120, 0]
+        chips = expected[2048 * segment:2048 * (segment + 1)]
+        assert np.array_equal(rail, np.repeat(10 * chips, 2)), segment
+        assert frame.chip_start(segment) == start + 1024
+
+
+def test_sts_frame_counter_and_refusals():
+    frame = transmit_sts(bytes(16), 0xFFFFFFF0, 16, 2)
+    assert frame.next_v == 0x00000010
+    assert framing.sts_segments(3) is None
+    assert [framing.sts_segments(code) for code in range(3)] == [1, 2, 4]
+    with pytest.raises(ValueError):
+        transmit_sts(bytes(16), 0, 16, 3)
+    with pytest.raises(ValueError):
+        transmit_sts(bytes(16), 0, 15, 1)
