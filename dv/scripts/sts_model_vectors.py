@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# sts_model_vectors.py : STS test vectors from the reference model
+# ==============================================================================
+"""Write STS test vectors from the reference model (dv/model).
+
+tx     packet.txt (empty, an STS frame takes no packet), dac.txt and frame.txt
+       in the format of gen_tx_vectors.py. frame.txt holds rate=0, mhr_len=0,
+       payload_len=0, n_rep, lane, samples, sfd_offset, hcs=0, crc32=0,
+       sts_seg, n_seg, then key0..key3, v0..v3 and next_v0..next_v3 as
+       0x-prefixed register words (byte 4 i of the key or V in bits 31:24 of
+       word i).
+aes    aes.hex, one line per block: key, plaintext, ciphertext.
+chips  frame.hex (key, V and the STS_SEG code, one per line), blocks.hex (one
+       line per counter block: V_j and AES_K(V_j)) and chips.bin (one chip
+       bit per line, 1 for a -1 chip, chip 0 first), for one or more frames
+       back to back, each with V advanced by 16 N_seg.
+
+Keys and counter values not given are drawn from the seed.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from mub_model import framing, sts  # noqa: E402
+from mub_model.tx import DAC_LIMIT, transmit_sts  # noqa: E402
+
+LANES = 3
+
+
+# ------------------------------------------------------------------------------
+# Writers
+# ------------------------------------------------------------------------------
+def register_lines(name, value):
+    return [f"{name}{i}=0x{word:08x}" for i, word in enumerate(sts.key_words(value))]
+
+
+def write_dac(path, iq):
+    span = 2 * DAC_LIMIT + 1
+    table = np.array([f"{re} {im}" for re in range(-DAC_LIMIT, DAC_LIMIT + 1)
+                      for im in range(-DAC_LIMIT, DAC_LIMIT + 1)])
+    index = (iq[:, 0] + DAC_LIMIT) * span + (iq[:, 1] + DAC_LIMIT)
+    path.write_text("\n".join(table[index]) + "\n")
+
+
+def write_tx(out, key, v, n_rep, code, lane=0):
+    """One STS transmit frame; returns the model's StsFrame."""
+    n_seg = framing.sts_segments(code)
+    if n_seg is None:
+        raise ValueError("STS_SEG code 3 sends no frame")
+    frame = transmit_sts(key, v, n_rep, n_seg)
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "packet.txt").write_text("")
+    write_dac(out / "dac.txt", frame.iq)
+
+    info = dict(rate=0, mhr_len=0, payload_len=0, n_rep=n_rep, lane=lane,
+                samples=frame.num_samples, sfd_offset=frame.sfd_offset, hcs=0, crc32=0,
+                sts_seg=code, n_seg=n_seg)
+    lines = [f"{key}={value}" for key, value in info.items()]
+    lines += register_lines("key", frame.key)
+    lines += register_lines("v", frame.v)
+    lines += register_lines("next_v", frame.next_v)
+    (out / "frame.txt").write_text("\n".join(lines) + "\n")
+    return frame
+
+
+def write_aes(out, count, rng):
+    keys = rng.integers(0, 256, (count, 16), dtype=np.uint8)
+    blocks = rng.integers(0, 256, (count, 16), dtype=np.uint8)
+    lines = []
+    for key, block in zip(keys, blocks):
+        cipher = sts.encrypt(key.tobytes(), block.tobytes())
+        lines.append(f"{key.tobytes().hex()} {block.tobytes().hex()} {cipher.hex()}")
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "aes.hex").write_text("\n".join(lines) + "\n")
+
+
+def write_chips(out, key, v, code, frames=1):
+    """Chips of frames back to back; code 3 counts as four segments, as on receive."""
+    n_seg = framing.sts_segments(code) or framing.STS_SEGMENTS[2]
+    key = sts.as_bytes(key)
+    v = sts.counter_value(v)
+    block_lines = []
+    bits = []
+    frame_v = v
+    for _ in range(frames):
+        counters = sts.counter_blocks(frame_v, sts.BLOCKS_PER_SEGMENT * n_seg)
+        ciphers = sts.encrypt_blocks(key, counters)
+        block_lines += [f"{c.tobytes().hex()} {e.tobytes().hex()}"
+                        for c, e in zip(counters, ciphers)]
+        bits.append((1 - sts.chips(key, frame_v, n_seg)) // 2)
+        frame_v = sts.advance(frame_v, n_seg)
+
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "frame.hex").write_text(f"{key.hex()}\n{v:032x}\n{code:x}\n")
+    (out / "blocks.hex").write_text("\n".join(block_lines) + "\n")
+    (out / "chips.bin").write_text("\n".join(str(int(b)) for b in np.concatenate(bits)) + "\n")
+
+
+# ------------------------------------------------------------------------------
+# Command line
+# ------------------------------------------------------------------------------
+def parse_arguments(argv):
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("kind", choices=("tx", "aes", "chips"))
+    parser.add_argument("--out", type=Path, required=True, help="output folder")
+    parser.add_argument("--seed", type=int, default=1, help="seed of keys, V and data")
+    parser.add_argument("--key", help="session key, 32 hex digits")
+    parser.add_argument("--v", help="counter value V, 32 hex digits")
+    parser.add_argument("--seg", type=int, default=0, choices=range(4), help="STS_SEG code")
+    parser.add_argument("--nrep", type=int, default=16, help="tx: preamble pairs, 16 to 128")
+    parser.add_argument("--lane", type=int, default=0, choices=range(LANES),
+                        help="tx: DAC lane of the first sample (recorded in frame.txt)")
+    parser.add_argument("--count", type=int, default=64, help="aes: blocks")
+    parser.add_argument("--frames", type=int, default=1, help="chips: frames back to back")
+    args = parser.parse_args(argv)
+    if args.kind == "tx" and args.seg == 3:
+        parser.error("tx: STS_SEG code 3 sends no frame")
+    if not framing.MIN_N_REP <= args.nrep <= framing.MAX_N_REP:
+        parser.error("--nrep must be 16 to 128")
+    return args
+
+
+def session(args, rng):
+    key = bytes.fromhex(args.key) if args.key else rng.integers(0, 256, 16, np.uint8).tobytes()
+    v = int(args.v, 16) if args.v else int.from_bytes(
+        rng.integers(0, 256, 16, np.uint8).tobytes(), "big")
+    return key, v
+
+
+def main(argv=None):
+    args = parse_arguments(argv)
+    rng = np.random.default_rng(args.seed)
+    if args.kind == "aes":
+        write_aes(args.out, args.count, rng)
+        return 0
+    key, v = session(args, rng)
+    if args.kind == "tx":
+        write_tx(args.out, key, v, args.nrep, args.seg, args.lane)
+    else:
+        write_chips(args.out, key, v, args.seg, args.frames)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
