@@ -1,0 +1,2 @@
+mub_sts_sbox.sv
+mub_sts_aes.sv
