@@ -457,3 +457,83 @@ def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samp
             break
         step = acquisition.carrier_step + residual
     return result, acquisition
+
+
+# ------------------------------------------------------------------------------
+# STS receiver
+# ------------------------------------------------------------------------------
+STS_LAGS = np.arange(-48, 16)
+STS_NOISE_LAGS = (-48, -33)
+STS_SEARCH_FIRST = -32
+STS_DELTA_LIMIT = 0.5
+STS_FRACTION = 64
+
+
+@dataclasses.dataclass
+class StsResult:
+    correlation: np.ndarray
+    power: np.ndarray
+    noise: float
+    first_lag: int = None
+    peak_lag: int = None
+    delta: float = 0.0
+    quality: float = 0.0
+
+    @property
+    def found(self):
+        return self.first_lag is not None
+
+    @property
+    def offset(self):
+        """STS first path in samples after the SFD index, None when none crossed."""
+        return None if self.peak_lag is None else self.peak_lag + self.delta
+
+    def lag_value(self, values, lag):
+        return values[lag - STS_LAGS[0]]
+
+
+def sts_correlate(samples, sfd_index, chips, n_seg):
+    """A[t] for the lags t = -48 to 15, coherent over every segment."""
+    samples = np.asarray(samples, dtype=np.complex128)
+    chips = np.asarray(chips).reshape(n_seg, -1)
+    chip = np.arange(chips.shape[1])
+    correlation = np.zeros(len(STS_LAGS), dtype=np.complex128)
+    for segment in range(n_seg):
+        start = sfd_index + framing.STS_GAP_SAMPLES + framing.STS_SEGMENT_SAMPLES * segment
+        index = start + CHIP_STEP * chip[None, :] + STS_LAGS[:, None]
+        pairs = _take(samples, index) + _take(samples, index + 1)
+        correlation += pairs @ chips[segment]
+    return correlation
+
+
+def sts_first_path(correlation, thresh, magnitude=np.abs):
+    """Noise, first lag over the threshold, local maximum and its fraction.
+
+    thresh is STS_THRESH, the threshold over the noise power in 1/8 steps.
+    """
+    power = np.abs(correlation) ** 2
+    noise_slice = slice(STS_NOISE_LAGS[0] - STS_LAGS[0], STS_NOISE_LAGS[1] - STS_LAGS[0] + 1)
+    noise = float(np.mean(power[noise_slice]))
+    result = StsResult(correlation=correlation, power=power, noise=noise)
+
+    search = np.arange(STS_SEARCH_FIRST - STS_LAGS[0], len(STS_LAGS))
+    over = search[power[search] >= thresh / 8.0 * noise]
+    if len(over) == 0:
+        return result
+    first = int(over[0])
+    peak = first
+    while peak + 1 < len(power) and power[peak] < power[peak + 1]:
+        peak += 1
+    result.first_lag = int(STS_LAGS[first])
+    result.peak_lag = int(STS_LAGS[peak])
+
+    # three-point fit of the triangle
+    m = magnitude(correlation)
+    if 0 < peak < len(m) - 1:
+        low = min(m[peak - 1], m[peak + 1])
+        if m[peak] > low:
+            delta = (m[peak + 1] - m[peak - 1]) / (2.0 * (m[peak] - low))
+            result.delta = float(np.clip(delta, -STS_DELTA_LIMIT, STS_DELTA_LIMIT))
+    if noise > 0:
+        result.quality = float(8.0 * np.log2(power[peak] / noise))
+    return result
