@@ -15,6 +15,15 @@ chips  frame.hex (key, V and the STS_SEG code, one per line), blocks.hex (one
        line per counter block: V_j and AES_K(V_j)) and chips.bin (one chip
        bit per line, 1 for a -1 chip, chip 0 first), for one or more frames
        back to back, each with V advanced by 16 N_seg.
+rx     a received STS frame as derotated samples and the floating-point
+       receiver's view of it. samples.txt holds one sample per line as
+       "re im", 8-bit rails (four units per ADC step), the first line being
+       sample index first_idx. frame.txt holds first_idx, sfd_idx, n_rep,
+       sts_seg, n_seg, sts_thresh, delay (path delay in samples, times
+       1,000), key0..key3 and v0..v3. corr.txt holds one line per lag from
+       -48 to 15: lag, re and im of A[t], and P[t]. result.txt holds found,
+       noise (floor of the mean), first_lag, peak_lag, delta64 (the
+       fraction in 1/64 sample, rounded) and quality (rounded).
 
 Keys and counter values not given are drawn from the seed.
 """
@@ -28,9 +37,15 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from mub_model import framing, sts  # noqa: E402
+from mub_model.channel import add_noise, analog_receive  # noqa: E402
+from mub_model.rx_float import (STS_LAGS, Finger, sts_correlate,  # noqa: E402
+                                sts_first_path)
 from mub_model.tx import DAC_LIMIT, transmit_sts  # noqa: E402
 
 LANES = 3
+ADC_LIMIT = 31
+RAIL_UNITS = 4
+RECORD_LEAD = 64
 
 
 # ------------------------------------------------------------------------------
@@ -105,13 +120,57 @@ def write_chips(out, key, v, code, frames=1):
     (out / "chips.bin").write_text("\n".join(str(int(b)) for b in np.concatenate(bits)) + "\n")
 
 
+def derotated_record(frame, delay, snr_db, adc_gain, rng):
+    """Integer 8-bit rails of the frame through one path, noise and the ADC.
+
+    The record starts RECORD_LEAD samples ahead of the frame, whose sample 0
+    is at index RECORD_LEAD + delay.
+    """
+    samples = np.concatenate([np.zeros(RECORD_LEAD), frame.samples])
+    received = analog_receive(samples, [Finger(delay, np.exp(1j * rng.uniform(0, 2 * np.pi)))])
+    if snr_db is not None:
+        received = add_noise(received, 100.0 / 10.0 ** (snr_db / 10.0), rng)
+    adc = [np.clip(np.rint(adc_gain * part), -ADC_LIMIT - 1, ADC_LIMIT)
+           for part in (received.real, received.imag)]
+    return (RAIL_UNITS * adc[0]).astype(np.int64), (RAIL_UNITS * adc[1]).astype(np.int64)
+
+
+def write_rx(out, key, v, n_rep, code, delay, snr_db, thresh, rng, adc_gain=0.8, first_idx=0):
+    """Record one received frame and the float receiver's result for it."""
+    n_seg = framing.sts_segments(code) or framing.STS_SEGMENTS[2]
+    frame = transmit_sts(key, v, n_rep, n_seg)
+    re, im = derotated_record(frame, delay, snr_db, adc_gain, rng)
+    samples = re + 1j * im
+    sfd_index = RECORD_LEAD + frame.sfd_offset + int(np.floor(delay))
+    result = sts_first_path(sts_correlate(samples, sfd_index, frame.chips, n_seg), thresh)
+
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "samples.txt").write_text("\n".join(f"{a} {b}" for a, b in zip(re, im)) + "\n")
+    info = dict(first_idx=first_idx, sfd_idx=first_idx + sfd_index, n_rep=n_rep, sts_seg=code,
+                n_seg=n_seg, sts_thresh=thresh, delay=int(round(1000 * delay)))
+    lines = [f"{name}={value}" for name, value in info.items()]
+    lines += register_lines("key", frame.key) + register_lines("v", frame.v)
+    (out / "frame.txt").write_text("\n".join(lines) + "\n")
+
+    corr = [f"{lag} {int(a.real)} {int(a.imag)} {int(p)}"
+            for lag, a, p in zip(STS_LAGS, result.correlation, result.power)]
+    (out / "corr.txt").write_text("\n".join(corr) + "\n")
+    values = dict(found=int(result.found), noise=int(np.floor(result.noise)),
+                  first_lag=result.first_lag if result.found else 0,
+                  peak_lag=result.peak_lag if result.found else 0,
+                  delta64=int(round(64 * result.delta)), quality=int(round(result.quality)))
+    (out / "result.txt").write_text("".join(f"{name}={value}\n" for name, value in values.items()))
+    return result
+
+
 # ------------------------------------------------------------------------------
 # Command line
 # ------------------------------------------------------------------------------
 def parse_arguments(argv):
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("kind", choices=("tx", "aes", "chips"))
+    parser.add_argument("kind", choices=("tx", "aes", "chips", "rx"))
     parser.add_argument("--out", type=Path, required=True, help="output folder")
     parser.add_argument("--seed", type=int, default=1, help="seed of keys, V and data")
     parser.add_argument("--key", help="session key, 32 hex digits")
@@ -122,6 +181,9 @@ def parse_arguments(argv):
                         help="tx: DAC lane of the first sample (recorded in frame.txt)")
     parser.add_argument("--count", type=int, default=64, help="aes: blocks")
     parser.add_argument("--frames", type=int, default=1, help="chips: frames back to back")
+    parser.add_argument("--delay", type=float, default=3.25, help="rx: path delay, samples")
+    parser.add_argument("--snr", type=float, help="rx: SNR per sample in dB, none when not given")
+    parser.add_argument("--thresh", type=int, default=128, help="rx: STS_THRESH, 1/8 steps")
     args = parser.parse_args(argv)
     if args.kind == "tx" and args.seg == 3:
         parser.error("tx: STS_SEG code 3 sends no frame")
@@ -146,6 +208,8 @@ def main(argv=None):
     key, v = session(args, rng)
     if args.kind == "tx":
         write_tx(args.out, key, v, args.nrep, args.seg, args.lane)
+    elif args.kind == "rx":
+        write_rx(args.out, key, v, args.nrep, args.seg, args.delay, args.snr, args.thresh, rng)
     else:
         write_chips(args.out, key, v, args.seg, args.frames)
     return 0

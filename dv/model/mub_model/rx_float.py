@@ -511,7 +511,7 @@ def sts_first_path(correlation, thresh, magnitude=np.abs):
 
     thresh is STS_THRESH, the threshold over the noise power in 1/8 steps.
     """
-    power = np.abs(correlation) ** 2
+    power = correlation.real ** 2 + correlation.imag ** 2
     noise_slice = slice(STS_NOISE_LAGS[0] - STS_LAGS[0], STS_NOISE_LAGS[1] - STS_LAGS[0] + 1)
     noise = float(np.mean(power[noise_slice]))
     result = StsResult(correlation=correlation, power=power, noise=noise)

@@ -8,6 +8,7 @@ from pathlib import Path
 import numpy as np
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
+from mub_model import sts
 from mub_model.tx import transmit_sts
 
 SCRIPTS = Path(__file__).resolve().parents[2] / "scripts"
@@ -73,3 +74,39 @@ def test_chip_files_back_to_back(tmp_path):
         assert cipher == ecb(bytes.fromhex(key), counter)
         expected = [(byte >> (7 - i)) & 1 for byte in cipher for i in range(8)]
         assert bits[128 * j:128 * (j + 1)] == expected, j
+
+
+def test_rx_record_and_result(tmp_path):
+    assert sts_model_vectors.main(["rx", "--seg", "1", "--delay", "2.5", "--snr", "5",
+                                   "--thresh", "160", "--seed", "3", "--out",
+                                   str(tmp_path)]) == 0
+    info = read_frame(tmp_path / "frame.txt")
+    samples = np.loadtxt(tmp_path / "samples.txt", dtype=np.int64)
+    assert np.max(np.abs(samples)) <= 128 and not np.any(samples % 4)
+    assert len(samples) == 64 + 2048 * 24 + 2 * 5120 + 2 + 64
+    sfd_index = int(info["sfd_idx"]) - int(info["first_idx"])
+    assert sfd_index == 64 + 2048 * 24 + 2
+
+    # correlation recomputed from the written samples and the register words
+    key = b"".join(int(info[f"key{i}"], 16).to_bytes(4, "big") for i in range(4))
+    v = int("".join(info[f"v{i}"][2:] for i in range(4)), 16)
+    chips = sts.chips(key, v, 2)
+    corr = np.loadtxt(tmp_path / "corr.txt", dtype=np.int64)
+    assert list(corr[:, 0]) == list(range(-48, 16))
+    for lag in (-48, 0, 1, 15):
+        total = 0
+        for segment in range(2):
+            x = sfd_index + 1024 + 5120 * segment
+            for n in range(2048):
+                pair = samples[x + 2 * n + lag] + samples[x + 2 * n + 1 + lag]
+                total += chips[2048 * segment + n] * (pair[0] + 1j * pair[1])
+        row = corr[lag + 48]
+        assert (row[1], row[2]) == (total.real, total.imag)
+        assert row[3] == row[1] ** 2 + row[2] ** 2
+
+    result = dict(line.split("=") for line in (tmp_path / "result.txt").read_text().split())
+    assert result["found"] == "1"
+    assert int(result["noise"]) == int(np.floor(corr[:16, 3].mean()))
+    # path at 2.5 samples, peak half a sample later, SFD index on sample 2
+    offset = int(result["peak_lag"]) + int(result["delta64"]) / 64
+    assert abs(offset - 1.0) < 6 / 64
