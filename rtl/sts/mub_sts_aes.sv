@@ -6,7 +6,10 @@ module mub_sts_aes (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Block in, key held by the caller for the first clock only
+    // Drops the block in flight
+    input logic i_clear,
+
+    // Block in, key and block read in the start clock only
     input  logic         i_start,
     output logic         o_ready,
     input  logic [127:0] i_key,
@@ -58,11 +61,13 @@ module mub_sts_aes (
 
   assign last_round = (round_r == 4'(ROUNDS));
   assign o_ready    = (round_r == '0) || last_round;
-  assign accept     = i_start && o_ready;
+  assign accept     = i_start && o_ready && !i_clear;
 
   always_comb begin
     round_nxt = round_r;
-    if (accept) begin
+    if (i_clear) begin
+      round_nxt = '0;
+    end else if (accept) begin
       round_nxt = 4'd1;
     end else if (last_round) begin
       round_nxt = '0;
@@ -145,7 +150,7 @@ module mub_sts_aes (
       done_r  <= 1'b0;
     end else begin
       round_r <= round_nxt;
-      done_r  <= last_round;
+      done_r  <= last_round && !i_clear;
     end
   end
 
@@ -155,7 +160,7 @@ module mub_sts_aes (
       rkey_r  <= rkey_nxt;
       rcon_r  <= rcon_nxt;
     end
-    if (last_round) begin
+    if (last_round && !i_clear) begin
       result_r <= shifted ^ rkey_r;
     end
   end
@@ -168,13 +173,13 @@ module mub_sts_aes (
   // ===========================================================================
 `ifndef SYNTHESIS
   a_start_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_clear |-> o_ready);
 
   a_round_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) round_r <= 4'(ROUNDS));
 
   a_done_after_rounds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##(ROUNDS + 1) o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) accept |-> ##(ROUNDS + 1) o_done);
 
   a_done_one_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);

@@ -13,6 +13,7 @@ module tb_mub_sts_aes;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
+  logic         clear = 1'b0;
   logic         start = 1'b0;
   logic         ready;
   logic [127:0] key = '0;
@@ -25,6 +26,7 @@ module tb_mub_sts_aes;
   mub_sts_aes u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_clear(clear),
       .i_start(start),
       .o_ready(ready),
       .i_key  (key),
@@ -212,24 +214,37 @@ module tb_mub_sts_aes;
     $display("vectors: %0d blocks checked", done_count);
   endtask
 
-  // Reset in every round of a block, then a clean block
-  task automatic test_reset();
-    for (int at = 0; at <= LATENCY; at++) begin
+  // Reset or clear in every round of a block, then a clean block. A start in
+  // the clock of a clear must be dropped. A clear stops at the last round,
+  // because the result is out in the clock after it.
+  task automatic test_cut(input bit by_clear);
+    string how;
+    int    last;
+    how  = by_clear ? "clear" : "reset";
+    last = by_clear ? LATENCY - 2 : LATENCY;
+    for (int at = 0; at <= last; at++) begin
       send(128'h2b7e151628aed2a6abf7158809cf4f3c, 128'h3243f6a8885a308d313198a2e0370734,
-           128'h3925841d02dc09fbdc118597196a0b32, $sformatf("cut at %0d", at));
+           128'h3925841d02dc09fbdc118597196a0b32, $sformatf("%s at %0d", how, at));
       repeat (at) @(negedge clk);
       pending_q.delete();
-      rst_n = 1'b0;
+      if (by_clear) begin
+        clear = 1'b1;
+        start = (at % 2 == 0);
+      end else begin
+        rst_n = 1'b0;
+      end
       @(negedge clk);
-      check(!done, $sformatf("done in reset, cut at %0d", at));
+      check(!done, $sformatf("done in the %s clock, %s at %0d", how, how, at));
+      clear = 1'b0;
+      start = 1'b0;
       rst_n = 1'b1;
-      check(ready, $sformatf("not ready after reset, cut at %0d", at));
+      check(ready, $sformatf("not ready after the %s at %0d", how, at));
       repeat (2 * LATENCY) begin
         @(negedge clk);
-        check(!done, $sformatf("done after reset, cut at %0d", at));
+        check(!done, $sformatf("done after the %s at %0d", how, at));
       end
       send(128'h000102030405060708090a0b0c0d0e0f, 128'h00112233445566778899aabbccddeeff,
-           128'h69c4e0d86a7b0430d8cdb78070b4c55a, $sformatf("after cut at %0d", at));
+           128'h69c4e0d86a7b0430d8cdb78070b4c55a, $sformatf("after the %s at %0d", how, at));
       drain();
     end
   endtask
@@ -248,7 +263,8 @@ module tb_mub_sts_aes;
     case (test_name)
       "fips":    test_fips();
       "vectors": test_vectors();
-      "reset":   test_reset();
+      "reset":   test_cut(1'b0);
+      "clear":   test_cut(1'b1);
       default: begin
         errors++;
         $display("ERROR: unknown test %s", test_name);

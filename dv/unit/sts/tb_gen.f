@@ -1,0 +1,2 @@
+-F ../../../rtl/sts/sts.f
+tb_mub_sts_gen.sv
