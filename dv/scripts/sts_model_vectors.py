@@ -15,6 +15,11 @@ chips  frame.hex (key, V and the STS_SEG code, one per line), blocks.hex (one
        line per counter block: V_j and AES_K(V_j)) and chips.bin (one chip
        bit per line, 1 for a -1 chip, chip 0 first), for one or more frames
        back to back, each with V advanced by 16 N_seg.
+attack a frame to play into a receiver: the STS frame delayed by --advance
+       samples, plus an early copy of its preamble and SFD alone (no STS)
+       at sample 0, with the copy scaled by --copy-level (rounded to whole
+       DAC units). The files are those of tx, with samples and sfd_offset
+       of the early copy (the preamble's first path) and advance added.
 rx     a received STS frame as derotated samples and the floating-point
        receiver's view of it. samples.txt holds one sample per line as
        "re im", 8-bit rails (four units per ADC step), the first line being
@@ -81,6 +86,25 @@ def write_tx(out, key, v, n_rep, code, lane=0):
     lines += register_lines("key", frame.key)
     lines += register_lines("v", frame.v)
     lines += register_lines("next_v", frame.next_v)
+    (out / "frame.txt").write_text("\n".join(lines) + "\n")
+    return frame
+
+
+def write_attack(out, key, v, n_rep, code, advance, copy_level=1.0):
+    """STS frame behind an early copy of its preamble and SFD; returns the StsFrame."""
+    frame = write_tx(out, key, v, n_rep, code)
+    out = Path(out)
+    copy = np.rint(copy_level * frame.iq[:frame.sfd_offset]).astype(np.int64)
+    iq = np.zeros((advance + frame.num_samples, 2), dtype=np.int64)
+    iq[advance:] = frame.iq
+    iq[:frame.sfd_offset] += copy
+    if np.max(np.abs(iq)) > DAC_LIMIT:
+        raise ValueError("the copy and the frame together pass the DAC range")
+    write_dac(out / "dac.txt", iq)
+
+    lines = (out / "frame.txt").read_text().splitlines()
+    lines = [f"samples={len(iq)}" if line.startswith("samples=") else line for line in lines]
+    lines.append(f"advance={advance}")
     (out / "frame.txt").write_text("\n".join(lines) + "\n")
     return frame
 
@@ -170,7 +194,7 @@ def write_rx(out, key, v, n_rep, code, delay, snr_db, thresh, rng, adc_gain=0.8,
 def parse_arguments(argv):
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("kind", choices=("tx", "aes", "chips", "rx"))
+    parser.add_argument("kind", choices=("tx", "aes", "chips", "rx", "attack"))
     parser.add_argument("--out", type=Path, required=True, help="output folder")
     parser.add_argument("--seed", type=int, default=1, help="seed of keys, V and data")
     parser.add_argument("--key", help="session key, 32 hex digits")
@@ -181,12 +205,16 @@ def parse_arguments(argv):
                         help="tx: DAC lane of the first sample (recorded in frame.txt)")
     parser.add_argument("--count", type=int, default=64, help="aes: blocks")
     parser.add_argument("--frames", type=int, default=1, help="chips: frames back to back")
+    parser.add_argument("--advance", type=int, default=8,
+                        help="attack: samples by which the copy leads the frame")
+    parser.add_argument("--copy-level", type=float, default=1.0,
+                        help="attack: amplitude of the copy against the frame")
     parser.add_argument("--delay", type=float, default=3.25, help="rx: path delay, samples")
     parser.add_argument("--snr", type=float, help="rx: SNR per sample in dB, none when not given")
     parser.add_argument("--thresh", type=int, default=128, help="rx: STS_THRESH, 1/8 steps")
     args = parser.parse_args(argv)
-    if args.kind == "tx" and args.seg == 3:
-        parser.error("tx: STS_SEG code 3 sends no frame")
+    if args.kind in ("tx", "attack") and args.seg == 3:
+        parser.error("STS_SEG code 3 sends no frame")
     if not framing.MIN_N_REP <= args.nrep <= framing.MAX_N_REP:
         parser.error("--nrep must be 16 to 128")
     return args
@@ -208,6 +236,8 @@ def main(argv=None):
     key, v = session(args, rng)
     if args.kind == "tx":
         write_tx(args.out, key, v, args.nrep, args.seg, args.lane)
+    elif args.kind == "attack":
+        write_attack(args.out, key, v, args.nrep, args.seg, args.advance, args.copy_level)
     elif args.kind == "rx":
         write_rx(args.out, key, v, args.nrep, args.seg, args.delay, args.snr, args.thresh, rng)
     else:

@@ -110,3 +110,22 @@ def test_rx_record_and_result(tmp_path):
     # path at 2.5 samples, peak half a sample later, SFD index on sample 2
     offset = int(result["peak_lag"]) + int(result["delta64"]) / 64
     assert abs(offset - 1.0) < 6 / 64
+
+
+def test_attack_frame(tmp_path):
+    key = "2b7e151628aed2a6abf7158809cf4f3c"
+    assert sts_model_vectors.main(["attack", "--key", key, "--v", "0" * 32, "--seg", "0",
+                                   "--advance", "8", "--out", str(tmp_path)]) == 0
+    info = read_frame(tmp_path / "frame.txt")
+    frame = transmit_sts(bytes.fromhex(key), 0, 16, 1)
+    sfd = frame.sfd_offset
+    assert int(info["samples"]) == frame.num_samples + 8
+    assert int(info["sfd_offset"]) == sfd and info["advance"] == "8"
+
+    dac = np.loadtxt(tmp_path / "dac.txt", dtype=np.int64)
+    expected = np.zeros_like(dac)
+    expected[8:] = frame.iq
+    expected[:sfd] += frame.iq[:sfd]
+    assert np.array_equal(dac, expected)
+    # the STS part carries the real frame alone
+    assert np.array_equal(dac[sfd + 8:], frame.iq[sfd:])
