@@ -74,6 +74,30 @@ package mub_pkg;
   localparam logic [14:0] SCRAMBLER_INIT = 15'b001_1111_1111_1111;
 
   // ---------------------------------------------------------------------------
+  // STS frames
+  // ---------------------------------------------------------------------------
+  localparam int AES_W           = 128;
+  localparam int STS_CTR_W       = 32;
+  localparam int STS_GAP_SAMPLES = 1024;
+  localparam int STS_SEG_CHIPS   = 2048;
+  localparam int STS_SEG_SAMPLES = 5120;
+  localparam int STS_SEG_MAX     = 4;
+  localparam int STS_BLOCK_CHIPS = 128;
+  localparam int STS_SEG_BLOCKS  = 16;
+  localparam int STS_AMP         = 10;
+
+  // Receive check: lags -56 to +7 around sfd_idx
+  localparam int STS_LAGS        = 64;
+  localparam int STS_LAG_FIRST   = -56;
+  localparam int STS_PAIR_W      = 9;
+  localparam int STS_ACC_W       = 22;
+  localparam int STS_POW_W       = 43;
+  localparam int STS_ENERGY_W    = 30;
+  localparam int STS_DIFF_W      = 12;
+  localparam int STS_TOL_W       = 11;
+  localparam int STS_QUAL_W      = 8;
+
+  // ---------------------------------------------------------------------------
   // Pipeline contracts
   // ---------------------------------------------------------------------------
   // A tx start accepted in clock c puts the frame's first sample on the DAC
@@ -143,6 +167,8 @@ package mub_pkg;
     logic        rx_rearm;
     logic        turnaround_en;
     logic [23:0] turnaround_delay;
+    logic        sts_mode;
+    logic [1:0]  sts_seg;
   } mub_cfg_s;
 
   typedef struct packed {
@@ -305,6 +331,43 @@ package mub_pkg;
     logic [SIDX_W-1:0] end_idx;
     logic              stop;
   } mub_rxhdr_s;
+
+  // ---------------------------------------------------------------------------
+  // STS key, settings and results
+  // ---------------------------------------------------------------------------
+  // Active key and counter value for one generator, byte 0 in bits 127:120.
+  // ok is STS_READY with room for the frame's blocks below the counter limit.
+  typedef struct packed {
+    logic             ok;
+    logic [AES_W-1:0] key;
+    logic [AES_W-1:0] v;
+  } mub_sts_key_s;
+
+  // STS_CTRL, retuned live
+  typedef struct packed {
+    logic [7:0]            thresh;
+    logic [2:0]            floor_shift;
+    logic [STS_TOL_W-1:0]  tol;
+    logic [STS_QUAL_W-1:0] min_qual;
+  } mub_sts_ctrl_s;
+
+  // Check result of one receive frame, ctr is the V[31:0] it used
+  typedef struct packed {
+    logic                         valid;
+    logic                         fail;
+    logic signed [STS_DIFF_W-1:0] diff;
+    logic [STS_QUAL_W-1:0]        quality;
+    logic [STS_CTR_W-1:0]         ctr;
+  } mub_sts_res_s;
+
+  // STS fields of a packet written by the back end, with rx_evt.frame_done
+  typedef struct packed {
+    logic                         valid;
+    logic                         fail;
+    logic signed [STS_DIFF_W-1:0] diff;
+    logic [STS_QUAL_W-1:0]        quality;
+    logic [STS_CTR_W-1:0]         ctr;
+  } mub_rx_sts_s;
 
   // ---------------------------------------------------------------------------
   // Channel estimate readout

@@ -244,7 +244,9 @@ package mub_reg_pkg;
       rx_continuous: 1'b0,
       rx_rearm: 1'b0,
       turnaround_en: 1'b0,
-      turnaround_delay: 24'd0
+      turnaround_delay: 24'd0,
+      sts_mode: 1'b0,
+      sts_seg: 2'd0
   };
 
   // ---------------------------------------------------------------------------
