@@ -83,10 +83,17 @@ def write_table(rows):
 
 
 def in_assertion_tail(lines, index):
+    # The checker's own counters sit under the Assertions title ahead of the
+    # first assertion, and are no RTL either
+    inside = False
     for line in lines[:index]:
         if re.search(r"\bassert property\b|_a\s*:\s*assert", line):
             return True
-    return False
+        if re.match(r"^\s*// Assertions\s*$", line):
+            inside = True
+        elif re.match(r"^endmodule", line):
+            inside = False
+    return inside
 
 
 def candidates(unit):
