@@ -2,16 +2,17 @@
 // mub_sts_gen.sv : STS chip sequence generator
 // =============================================================================
 
-module mub_sts_gen (
+module mub_sts_gen
+  import mub_pkg::*;
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    // Frame start and stop
+    // Frame start and stop, the key and V read at the start
     input logic         i_start,
     input logic         i_stop,
-    input logic [127:0] i_key,
-    input logic [127:0] i_v,
-    input logic [  1:0] i_seg,
+    input mub_sts_key_s i_sts,
+    input logic [1:0]   i_seg,
 
     // Chips, the next one in bit 0, a set bit for a -1 chip
     output logic [1:0] o_valid,
@@ -24,48 +25,52 @@ module mub_sts_gen (
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam int BLOCK_CHIPS = 128;
-  localparam int SEGMENT_BLOCKS = 16;
   localparam int LEAD_CLOCKS = 16;
 
-  localparam logic [7:0] FULL = 8'(BLOCK_CHIPS);
+  localparam logic [7:0] FULL = 8'(STS_BLOCK_CHIPS);
 
   // ===========================================================================
   // Session and counter
   // ===========================================================================
-  logic         flush;
-  logic [127:0] key_r;
-  logic [ 95:0] v_high_r;
-  logic [ 31:0] count_r;
-  logic [ 31:0] count_nxt;
-  logic [  6:0] blocks_r;
-  logic [  6:0] blocks_nxt;
-  logic [  6:0] frame_blocks;
+  logic                       flush;
+  logic           [AES_W-1:0] key_r;
+  logic [AES_W-STS_CTR_W-1:0] v_high_r;
+  logic       [STS_CTR_W-1:0] count_r;
+  logic       [STS_CTR_W-1:0] count_nxt;
+  logic                 [6:0] blocks_r;
+  logic                 [6:0] blocks_nxt;
+  logic                 [6:0] frame_blocks;
 
   assign flush = i_start || i_stop;
 
   always_comb begin
     case (i_seg)
-      2'd0:    frame_blocks = 7'(SEGMENT_BLOCKS);
-      2'd1:    frame_blocks = 7'(2 * SEGMENT_BLOCKS);
-      default: frame_blocks = 7'(4 * SEGMENT_BLOCKS);
+      2'd0:    frame_blocks = 7'(STS_SEG_BLOCKS);
+      2'd1:    frame_blocks = 7'(2 * STS_SEG_BLOCKS);
+      default: frame_blocks = 7'(STS_SEG_MAX * STS_SEG_BLOCKS);
     endcase
   end
+
+  // The transmit start and the receive check act on ok, so it is unused here
+  // verilator lint_off UNUSEDSIGNAL
+  logic sts_ok_unused;
+  assign sts_ok_unused = i_sts.ok;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Block requests
   // ===========================================================================
   // A block is started only when it has a buffer to land in, so a result
   // never waits and the core needs no stall.
-  logic         aes_start;
-  logic         aes_ready;
-  logic         aes_done;
-  logic [127:0] aes_block;
-  logic [  1:0] pending_r;
-  logic [  1:0] pending_nxt;
-  logic [  1:0] held;
-  logic [  7:0] cur_count_r;
-  logic         next_full_r;
+  logic             aes_start;
+  logic             aes_ready;
+  logic             aes_done;
+  logic [AES_W-1:0] aes_block;
+  logic       [1:0] pending_r;
+  logic       [1:0] pending_nxt;
+  logic       [1:0] held;
+  logic       [7:0] cur_count_r;
+  logic             next_full_r;
 
   assign held      = 2'(cur_count_r != '0) + 2'(next_full_r) + pending_r;
   assign aes_start = !flush && (blocks_r != '0) && aes_ready && (held < 2'd2);
@@ -87,7 +92,7 @@ module mub_sts_gen (
     blocks_nxt  = blocks_r;
     pending_nxt = pending_r;
     if (i_start) begin
-      count_nxt   = i_v[31:0];
+      count_nxt   = i_sts.v[STS_CTR_W-1:0];
       blocks_nxt  = frame_blocks;
       pending_nxt = '0;
     end else if (i_stop) begin
@@ -95,7 +100,7 @@ module mub_sts_gen (
       pending_nxt = '0;
     end else begin
       if (aes_start) begin
-        count_nxt  = count_r + 32'd1;
+        count_nxt  = count_r + 1'b1;
         blocks_nxt = blocks_r - 7'd1;
       end
       pending_nxt = pending_r + 2'(aes_start) - 2'(aes_done);
@@ -107,17 +112,17 @@ module mub_sts_gen (
   // ===========================================================================
   // The current block shifts out from bit 127. It is refilled in the clock it
   // runs dry, so an empty current block means the next one is empty too.
-  logic [127:0] cur_r;
-  logic [127:0] cur_nxt;
-  logic [  7:0] cur_count_nxt;
-  logic [127:0] next_r;
-  logic [127:0] next_nxt;
-  logic         next_full_nxt;
-  logic [  1:0] ready;
-  logic [  1:0] taken;
-  logic         short;
-  logic         underrun_r;
-  logic         underrun_nxt;
+  logic [AES_W-1:0] cur_r;
+  logic [AES_W-1:0] cur_nxt;
+  logic       [7:0] cur_count_nxt;
+  logic [AES_W-1:0] next_r;
+  logic [AES_W-1:0] next_nxt;
+  logic             next_full_nxt;
+  logic       [1:0] ready;
+  logic       [1:0] taken;
+  logic             short;
+  logic             underrun_r;
+  logic             underrun_nxt;
 
   always_comb begin
     if (cur_count_r == '0) begin
@@ -185,8 +190,8 @@ module mub_sts_gen (
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      key_r    <= i_key;
-      v_high_r <= i_v[127:32];
+      key_r    <= i_sts.key;
+      v_high_r <= i_sts.v[AES_W-1:STS_CTR_W];
     end
     count_r <= count_nxt;
     cur_r   <= cur_nxt;
@@ -197,7 +202,7 @@ module mub_sts_gen (
   // Outputs
   // ===========================================================================
   assign o_valid    = {ready[1], ready != 2'd0};
-  assign o_chip     = {(cur_count_r == 8'd1) ? next_r[127] : cur_r[126], cur_r[127]};
+  assign o_chip     = {(cur_count_r == 8'd1) ? next_r[AES_W-1] : cur_r[AES_W-2], cur_r[AES_W-1]};
   assign o_underrun = underrun_r;
   assign o_busy     = (blocks_r != '0) || (pending_r != '0) || (cur_count_r != '0) || next_full_r;
 
@@ -215,12 +220,15 @@ module mub_sts_gen (
       left_r <= 0;
     end else if (i_start) begin
       lead_r <= 1;
-      left_r <= BLOCK_CHIPS * int'(frame_blocks);
+      left_r <= STS_BLOCK_CHIPS * int'(frame_blocks);
     end else begin
       if (lead_r != 0 && lead_r < LEAD_CLOCKS) lead_r <= lead_r + 1;
       left_r <= left_r - int'(taken);
     end
   end
+
+  a_seg_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_seg != 2'd3);
 
   a_take_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take <= 2'd2);

@@ -3,21 +3,20 @@
 // =============================================================================
 
 module tb_mub_sts_gen;
+  import mub_pkg::*;
 
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
   localparam int CLK_HALF = 2;
   localparam int LEAD_CLOCKS = 16;
-  localparam int SEGMENT_CHIPS = 2048;
   localparam int GAP_CLOCKS = 342;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
   logic         start = 1'b0;
   logic         stop = 1'b0;
-  logic [127:0] key = '0;
-  logic [127:0] v = '0;
+  mub_sts_key_s sts = '0;
   logic [  1:0] seg = '0;
   logic [  1:0] valid;
   logic [  1:0] chip;
@@ -32,8 +31,7 @@ module tb_mub_sts_gen;
       .i_rst_n   (rst_n),
       .i_start   (start),
       .i_stop    (stop),
-      .i_key     (key),
-      .i_v       (v),
+      .i_sts     (sts),
       .i_seg     (seg),
       .o_valid   (valid),
       .o_chip    (chip),
@@ -122,15 +120,15 @@ module tb_mub_sts_gen;
   endtask
 
   function automatic int segments(input int code);
-    return (code == 0) ? 1 : (code == 1) ? 2 : 4;
+    return (code == 0) ? 1 : (code == 1) ? 2 : STS_SEG_MAX;
   endfunction
 
   function automatic int frame_chips(input int code);
-    return SEGMENT_CHIPS * segments(code);
+    return STS_SEG_CHIPS * segments(code);
   endfunction
 
   function automatic logic [127:0] advance(input logic [127:0] value, input int code);
-    return {value[127:32], value[31:0] + 32'(16 * segments(code))};
+    return {value[127:32], value[31:0] + 32'(STS_SEG_BLOCKS * segments(code))};
   endfunction
 
   // ===========================================================================
@@ -143,15 +141,15 @@ module tb_mub_sts_gen;
   endtask
 
   task automatic pulse_start(input logic [127:0] k, input logic [127:0] value, input int code);
-    start = 1'b1;
-    key   = k;
-    v     = value;
-    seg   = 2'(code);
+    start   = 1'b1;
+    sts.ok  = 1'b1;
+    sts.key = k;
+    sts.v   = value;
+    seg     = 2'(code);
     @(negedge clk);
-    start = 1'b0;
-    key   = {4{$urandom}};
-    v     = {4{$urandom}};
-    seg   = 2'($urandom);
+    start   = 1'b0;
+    sts     = {$urandom, {8{$urandom}}};
+    seg     = 2'($urandom);
   endtask
 
   // Chips wanted in clock t of a segment: the transmit pace is three samples a
@@ -181,7 +179,7 @@ module tb_mub_sts_gen;
         return;
       end
       // Silent samples between segments
-      if (pace == "tx" && n != 0 && n % SEGMENT_CHIPS == 0 && t != 0) begin
+      if (pace == "tx" && n != 0 && n % STS_SEG_CHIPS == 0 && t != 0) begin
         repeat (GAP_CLOCKS) @(negedge clk);
         t = 0;
       end
