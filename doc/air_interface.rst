@@ -21,7 +21,8 @@ A frame is sent in the following order:
 
 The sections follow one another with no gap. The SFD reference, to which
 every timestamp of the frame refers, is the first sample of the header
-section.
+section. An STS frame has no header or payload section and carries STS
+segments after the SFD instead (section 12).
 
 The following table gives the units of time used throughout.
 
@@ -368,3 +369,85 @@ leave a rail error rate of about 5e-7 with an ideal channel and an ideal
 receiver, which fails about one 1,500-octet frame in 450 at rate code 5.
 The lower rates show no such floor. Tests at rate code 5 therefore use
 seeded payloads whose frames the reference model decodes without error.
+
+12 STS frames
+=============
+
+12.1 Frame layout
+-----------------
+
+An STS frame carries a scrambled timestamp sequence (STS) in place of the
+header and payload sections. The sequence is generated from a session key,
+so only a receiver that holds the key can correlate with it and check the
+frame's arrival time against the preamble's. The frame is selected by
+FRAME_CFG.STS_MODE (interface specification, section 5.2).
+
+The preamble and the SFD are those of section 2, and the SFD reference is
+again sample 2048 (N_rep + 8) of the frame. N_seg STS segments follow the
+SFD with no gap, and the frame ends with the last segment. Each segment is
+a silent gap of 1,024 samples followed by 2,048 STS chips (4,096 samples).
+The segment count is given by FRAME_CFG.STS_SEG, as in the following
+table.
+
+=======  =====
+STS_SEG  N_seg
+=======  =====
+0        1
+1        2
+2        4
+=======  =====
+
+Code 3 is refused by the register port. The frame occupies, in samples,
+
+.. code-block:: text
+
+   S = 2048 (N_rep + 8) + 5120 N_seg
+
+and segment s (s = 0 to N_seg - 1) has its gap at samples G_s to
+G_s + 1023 and its chips at samples G_s + 1024 to G_s + 5119, where
+G_s = 2048 (N_rep + 8) + 5120 s.
+
+12.2 Sequence
+-------------
+
+The chips are taken from AES-128 (FIPS-197) in counter mode under the
+128-bit session key K. With V the frame's 128-bit counter value (interface
+specification, section 5.11), counter block j of the frame is
+
+.. code-block:: text
+
+   V_j = {V[127:32], V[31:0] + j}
+
+so the upper 96 bits are the same in every block. V[31:0] + j never
+exceeds FFFFFFFF, because an STS frame whose counter has no room for its
+blocks is neither sent nor accepted (interface specification, section
+5.11). The chips are numbered n = 0 to 2048 N_seg - 1 across the
+segments in order, and the gaps are not counted. Chip n is taken from the
+output block E_j = AES_K(V_j) with j = floor(n / 128):
+
+.. code-block:: text
+
+   byte = floor((n mod 128) / 8)
+   bit  = 7 - (n mod 8)
+   c_n  = +1 when that bit of E_j is 0, -1 when it is 1
+
+Bytes are numbered as in FIPS-197, byte 0 first, and bit 7 is the most
+significant bit of a byte. K and V are held in the same order, so V[127:120]
+is byte 0 and V[7:0] is byte 15 of counter block V_0. A frame uses the 16
+N_seg blocks V_0 to V_(16 N_seg - 1), and segment s uses blocks 16 s to
+16 s + 15.
+
+Example: K = 000102030405060708090A0B0C0D0E0F and
+V = 00112233445566778899AABBCCDDEEFF give E_0 =
+69C4E0D86A7B0430D8CDB78070B4C55A, the example of FIPS-197, appendix C.1.
+Chips 0 to 7 are therefore +1 -1 -1 +1 -1 +1 +1 -1. Block V_1 ends in
+CCDDEF00 and gives E_1 = DD78873DAA5D87F8E497BEF5411ECE32, so chips 128
+to 135 are -1 -1 +1 -1 -1 -1 +1 -1.
+
+12.3 Samples
+------------
+
+STS chips are sent as preamble chips are (section 2.4). Chip n = 2048 s + m
+of segment s is sent as c_n * 10 on the in-phase rail and 0 on the
+quadrature rail at samples G_s + 1024 + 2 m and G_s + 1025 + 2 m. In the
+gaps both rails are 0 and the lane valids stay high.
