@@ -211,8 +211,13 @@ module tb_mub_sts_gen;
     end
   endtask
 
+  // Busy from the clock after the start, while the first blocks are made
   task automatic wait_lead(input int extra);
-    repeat (LEAD_CLOCKS - 1 + extra) @(negedge clk);
+    check(busy, "not busy in the clock after the start");
+    repeat (LEAD_CLOCKS - 1 + extra) begin
+      @(negedge clk);
+      check(busy, "not busy in the lead");
+    end
   endtask
 
   // ===========================================================================
