@@ -292,7 +292,10 @@ module tb_mub_sts_gen;
     @(negedge clk);
     take = '0;
     check(underrun, "no underrun for a take before the first chip");
-    repeat (40) @(negedge clk);
+    repeat (40) begin
+      check(busy, "not busy after the underrun");
+      @(negedge clk);
+    end
     check(underrun, "underrun flag not held");
     pulse_start(vec_key, vec_v, vec_seg);
     check(!underrun, "underrun flag not cleared by a start");
