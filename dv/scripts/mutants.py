@@ -143,7 +143,7 @@ def mutate(code, pick):
 def cmd_draw(args):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    next_id = 1 + max([int(r["id"][1:]) for r in rows] or [0])
+    next_id = max([1 + int(r["id"][1:]) for r in rows] + [args.first_id])
     tests = dict(item.split("=", 1) for item in args.test)
     for unit in args.units:
         pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
@@ -365,6 +365,8 @@ def main():
     draw.add_argument("--control", type=int, default=None, help="rows in control logic")
     draw.add_argument("--seed", type=int, default=1)
     draw.add_argument("--test", nargs="*", default=[], help="unit=test-or-list")
+    draw.add_argument("--first-id", type=int, default=1,
+                      help="lowest number of a new row, above those of rows that left")
     run = sub.add_parser("run")
     run.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
