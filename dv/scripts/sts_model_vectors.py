@@ -24,13 +24,11 @@ rx     a received STS frame as derotated samples and the floating-point
        receiver's view of it. samples.txt holds one sample per line as
        "re im", 8-bit rails (four units per ADC step), the first line being
        sample index first_idx. frame.txt holds first_idx, sfd_idx, n_rep,
-       sts_seg, n_seg, sts_thresh, delay (path delay in samples, times
-       1,000), key0..key3 and v0..v3. corr.txt holds one line per lag from
-       -48 to 15: lag, re and im of A[t], and P[t]. result.txt holds found,
-       noise (floor of the mean), first_lag, peak_lag, delta64 (the
-       fraction in 1/64 sample, rounded) and quality (rounded).
-
-Keys and counter values not given are drawn from the seed.
+       sts_seg, n_seg, sts_thresh, sts_floor, delay (path delay in samples,
+       times 1,000), key0..key3 and v0..v3. corr.txt holds one line per lag
+       from -56 to 7: lag, re and im of A[t], and P[t]. result.txt holds
+       found, energy (E), first_lag, peak_lag, delta64 (the fraction in
+       1/64 sample, rounded) and quality (rounded).
 """
 
 import argparse
@@ -43,8 +41,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from mub_model import framing, sts  # noqa: E402
 from mub_model.channel import add_noise, analog_receive  # noqa: E402
-from mub_model.rx_float import (STS_LAGS, Finger, sts_correlate,  # noqa: E402
-                                sts_first_path)
+from mub_model.rx_float import (STS_FLOOR_RESET, STS_LAGS, STS_THRESH_RESET,  # noqa: E402
+                                Finger, sts_correlate, sts_first_path)
 from mub_model.tx import DAC_LIMIT, transmit_sts  # noqa: E402
 
 LANES = 3
@@ -159,20 +157,22 @@ def derotated_record(frame, delay, snr_db, adc_gain, rng):
     return (RAIL_UNITS * adc[0]).astype(np.int64), (RAIL_UNITS * adc[1]).astype(np.int64)
 
 
-def write_rx(out, key, v, n_rep, code, delay, snr_db, thresh, rng, adc_gain=0.8, first_idx=0):
+def write_rx(out, key, v, n_rep, code, delay, snr_db, rng, thresh=STS_THRESH_RESET,
+             floor=STS_FLOOR_RESET, adc_gain=0.8, first_idx=0):
     """Record one received frame and the float receiver's result for it."""
     n_seg = framing.sts_segments(code) or framing.STS_SEGMENTS[2]
     frame = transmit_sts(key, v, n_rep, n_seg)
     re, im = derotated_record(frame, delay, snr_db, adc_gain, rng)
     samples = re + 1j * im
     sfd_index = RECORD_LEAD + frame.sfd_offset + int(np.floor(delay))
-    result = sts_first_path(sts_correlate(samples, sfd_index, frame.chips, n_seg), thresh)
+    correlation, energy = sts_correlate(samples, sfd_index, frame.chips, n_seg)
+    result = sts_first_path(correlation, energy, thresh, floor)
 
     out = Path(out)
     out.mkdir(parents=True, exist_ok=True)
     (out / "samples.txt").write_text("\n".join(f"{a} {b}" for a, b in zip(re, im)) + "\n")
     info = dict(first_idx=first_idx, sfd_idx=first_idx + sfd_index, n_rep=n_rep, sts_seg=code,
-                n_seg=n_seg, sts_thresh=thresh, delay=int(round(1000 * delay)))
+                n_seg=n_seg, sts_thresh=thresh, sts_floor=floor, delay=int(round(1000 * delay)))
     lines = [f"{name}={value}" for name, value in info.items()]
     lines += register_lines("key", frame.key) + register_lines("v", frame.v)
     (out / "frame.txt").write_text("\n".join(lines) + "\n")
@@ -180,7 +180,7 @@ def write_rx(out, key, v, n_rep, code, delay, snr_db, thresh, rng, adc_gain=0.8,
     corr = [f"{lag} {int(a.real)} {int(a.imag)} {int(p)}"
             for lag, a, p in zip(STS_LAGS, result.correlation, result.power)]
     (out / "corr.txt").write_text("\n".join(corr) + "\n")
-    values = dict(found=int(result.found), noise=int(np.floor(result.noise)),
+    values = dict(found=int(result.found), energy=int(result.energy),
                   first_lag=result.first_lag if result.found else 0,
                   peak_lag=result.peak_lag if result.found else 0,
                   delta64=int(round(64 * result.delta)), quality=int(round(result.quality)))
@@ -211,7 +211,9 @@ def parse_arguments(argv):
                         help="attack: amplitude of the copy against the frame")
     parser.add_argument("--delay", type=float, default=3.25, help="rx: path delay, samples")
     parser.add_argument("--snr", type=float, help="rx: SNR per sample in dB, none when not given")
-    parser.add_argument("--thresh", type=int, default=128, help="rx: STS_THRESH, 1/8 steps")
+    parser.add_argument("--thresh", type=int, default=STS_THRESH_RESET,
+                        help="rx: STS_THRESH, 1/8 steps")
+    parser.add_argument("--floor", type=int, default=STS_FLOOR_RESET, help="rx: STS_FLOOR")
     args = parser.parse_args(argv)
     if args.kind in ("tx", "attack") and args.seg == 3:
         parser.error("STS_SEG code 3 sends no frame")
@@ -239,7 +241,8 @@ def main(argv=None):
     elif args.kind == "attack":
         write_attack(args.out, key, v, args.nrep, args.seg, args.advance, args.copy_level)
     elif args.kind == "rx":
-        write_rx(args.out, key, v, args.nrep, args.seg, args.delay, args.snr, args.thresh, rng)
+        write_rx(args.out, key, v, args.nrep, args.seg, args.delay, args.snr, rng, args.thresh,
+                 args.floor)
     else:
         write_chips(args.out, key, v, args.seg, args.frames)
     return 0

@@ -462,18 +462,27 @@ def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samp
 # ------------------------------------------------------------------------------
 # STS receiver
 # ------------------------------------------------------------------------------
-STS_LAGS = np.arange(-48, 16)
-STS_NOISE_LAGS = (-48, -33)
-STS_SEARCH_FIRST = -32
+STS_LAGS = np.arange(-56, 8)
 STS_DELTA_LIMIT = 0.5
 STS_FRACTION = 64
+STS_DIFF_LIMIT = 2047
+STS_FP_LIMIT = 56
+STS_THRESH_RESET = 128
+STS_FLOOR_RESET = 4
+STS_TOL_RESET = 32
+DRIFT_UNIT = 2.0 ** -36
+TIME_MOD = 1 << 40
+
+# The three-point fit places a path at its plateau point, half a sample
+# after the start of the hold, and a timestamp refers to the start.
+STS_ALIGN = -32
 
 
 @dataclasses.dataclass
 class StsResult:
     correlation: np.ndarray
     power: np.ndarray
-    noise: float
+    energy: float
     first_lag: int = None
     peak_lag: int = None
     delta: float = 0.0
@@ -485,55 +494,116 @@ class StsResult:
 
     @property
     def offset(self):
-        """STS first path in samples after the SFD index, None when none crossed."""
+        """STS first path in samples after the SFD index, None when no lag passed."""
         return None if self.peak_lag is None else self.peak_lag + self.delta
 
-    def lag_value(self, values, lag):
-        return values[lag - STS_LAGS[0]]
+
+@dataclasses.dataclass
+class StsCheck:
+    time: float
+    diff: int
+    fail: bool
+    reasons: list
+
+
+def sts_chip_indices(sfd_index, n_seg, chips_per_segment):
+    """Sample index of every STS chip's first sample at lag zero, in chip order."""
+    chip = np.arange(chips_per_segment)
+    starts = (sfd_index + framing.STS_GAP_SAMPLES
+              + framing.STS_SEGMENT_SAMPLES * np.arange(n_seg))
+    return (starts[:, None] + CHIP_STEP * chip[None, :]).reshape(-1)
 
 
 def sts_correlate(samples, sfd_index, chips, n_seg):
-    """A[t] for the lags t = -48 to 15, coherent over every segment."""
+    """A[t] over the lag window and the energy E, coherent over every segment.
+
+    q[m] = r[m] + r[m + 1] is the chip-pair sum, A[t] the sum of c q[x + t]
+    over the chips, and E the sum of |q[x]|^2 at lag zero, which is the
+    expectation of |A[t]|^2 at a lag that holds no path.
+    """
     samples = np.asarray(samples, dtype=np.complex128)
-    chips = np.asarray(chips).reshape(n_seg, -1)
-    chip = np.arange(chips.shape[1])
+    chips = np.asarray(chips)
+    index = sts_chip_indices(sfd_index, n_seg, len(chips) // n_seg)
     correlation = np.zeros(len(STS_LAGS), dtype=np.complex128)
-    for segment in range(n_seg):
-        start = sfd_index + framing.STS_GAP_SAMPLES + framing.STS_SEGMENT_SAMPLES * segment
-        index = start + CHIP_STEP * chip[None, :] + STS_LAGS[:, None]
-        pairs = _take(samples, index) + _take(samples, index + 1)
-        correlation += pairs @ chips[segment]
-    return correlation
+    for position, lag in enumerate(STS_LAGS):
+        pairs = _take(samples, index + lag) + _take(samples, index + lag + 1)
+        correlation[position] = pairs @ chips
+    pairs = _take(samples, index) + _take(samples, index + 1)
+    energy = float(np.sum(pairs.real ** 2 + pairs.imag ** 2))
+    return correlation, energy
 
 
-def sts_first_path(correlation, thresh, magnitude=np.abs):
-    """Noise, first lag over the threshold, local maximum and its fraction.
+def sts_magnitude(correlation):
+    """M = max(|I|, |Q|) + 3/8 min(|I|, |Q|)."""
+    rails = np.abs(np.stack([correlation.real, correlation.imag]))
+    return rails.max(axis=0) + 0.375 * rails.min(axis=0)
 
-    thresh is STS_THRESH, the threshold over the noise power in 1/8 steps.
+
+def sts_first_path(correlation, energy, thresh=STS_THRESH_RESET, floor=STS_FLOOR_RESET,
+                   magnitude=sts_magnitude):
+    """First lag over both thresholds, its local maximum and the fraction.
+
+    thresh is STS_THRESH (1/8 steps over the energy) and floor STS_FLOOR
+    (a lag must reach the largest power shifted right by floor).
     """
     power = correlation.real ** 2 + correlation.imag ** 2
-    noise_slice = slice(STS_NOISE_LAGS[0] - STS_LAGS[0], STS_NOISE_LAGS[1] - STS_LAGS[0] + 1)
-    noise = float(np.mean(power[noise_slice]))
-    result = StsResult(correlation=correlation, power=power, noise=noise)
-
-    search = np.arange(STS_SEARCH_FIRST - STS_LAGS[0], len(STS_LAGS))
-    over = search[power[search] >= thresh / 8.0 * noise]
-    if len(over) == 0:
+    energy = max(float(energy), 1.0)
+    result = StsResult(correlation=correlation, power=power, energy=energy)
+    over = (8.0 * power > thresh * energy) & (power >= np.floor(power.max() / 2 ** floor))
+    if not over.any():
         return result
-    first = int(over[0])
+
+    first = int(np.argmax(over))
     peak = first
-    while peak + 1 < len(power) and power[peak] < power[peak + 1]:
+    while peak < len(power) - 2 and power[peak] < power[peak + 1]:
         peak += 1
     result.first_lag = int(STS_LAGS[first])
     result.peak_lag = int(STS_LAGS[peak])
+    result.quality = float(np.clip(8.0 * np.log2(max(power[peak], 1.0) / energy), 0.0, 255.0))
 
     # three-point fit of the triangle
     m = magnitude(correlation)
-    if 0 < peak < len(m) - 1:
+    if peak > 0:
         low = min(m[peak - 1], m[peak + 1])
         if m[peak] > low:
             delta = (m[peak + 1] - m[peak - 1]) / (2.0 * (m[peak] - low))
             result.delta = float(np.clip(delta, -STS_DELTA_LIMIT, STS_DELTA_LIMIT))
-    if noise > 0:
-        result.quality = float(8.0 * np.log2(power[peak] / noise))
     return result
+
+
+def sts_drift_correction(drift, n_seg):
+    """Path motion in 1/64 sample from the SFD index to the STS chips' mean time.
+
+    drift is tl.drift in 2^-36 sample per sample.
+    """
+    mean_offset = framing.STS_GAP_SAMPLES + 2047.5 + 2560.0 * (n_seg - 1)
+    return drift * DRIFT_UNIT * mean_offset * STS_FRACTION
+
+
+def sts_time(sfd_index, result, drift=0, n_seg=1, antenna_delay=0):
+    """ts_sts in device-time units (1/64 sample), before the modulo."""
+    return (STS_FRACTION * (sfd_index + result.peak_lag) + STS_FRACTION * result.delta
+            - sts_drift_correction(drift, n_seg) + STS_ALIGN - antenna_delay)
+
+
+def sts_check(result, ts_sts, ts, tol=STS_TOL_RESET, min_quality=0, ts_valid=True,
+              fp_offset=0):
+    """diff = ts_sts - ts saturated to 12 bits, and the fail rule."""
+    diff = 0
+    reasons = []
+    if not result.found:
+        reasons.append("no lag over the threshold")
+    else:
+        raw = int(np.rint(ts_sts - ts)) % TIME_MOD
+        if raw >= TIME_MOD // 2:
+            raw -= TIME_MOD
+        diff = int(np.clip(raw, -STS_DIFF_LIMIT, STS_DIFF_LIMIT))
+        if abs(diff) > tol:
+            reasons.append(f"|diff| {abs(diff)} over {tol}")
+        if result.quality < min_quality:
+            reasons.append(f"quality {result.quality:.1f} under {min_quality}")
+    if not ts_valid:
+        reasons.append("preamble timestamp invalid")
+    if fp_offset > STS_FRACTION * STS_FP_LIMIT:
+        reasons.append("preamble first path beyond the STS window")
+    return StsCheck(time=ts_sts, diff=diff, fail=bool(reasons), reasons=reasons)

@@ -1,5 +1,5 @@
 # ==============================================================================
-# test_sts_rx.py : floating-point STS correlator and first path
+# test_sts_rx.py : floating-point STS correlator, first path and check
 # ==============================================================================
 
 import numpy as np
@@ -7,76 +7,121 @@ import pytest
 
 from mub_model import sts
 from mub_model.channel import add_noise, analog_receive
-from mub_model.rx_float import Finger, StsResult, sts_correlate, sts_first_path
+from mub_model.rx_float import (STS_LAGS, Finger, sts_check, sts_correlate, sts_first_path,
+                                sts_magnitude, sts_time)
 from mub_model.tx import transmit_sts
 
 KEY = bytes.fromhex("000102030405060708090a0b0c0d0e0f")
-HIGH_THRESH = 255
+FIT_BOUND = 4
 
 
-def received(frame, taps, snr_db=None, seed=0, lead=0):
-    samples = analog_receive(np.concatenate([np.zeros(lead), frame.samples]), taps)
+def received(frame, taps, snr_db=None, seed=0, drift=0.0):
+    samples = analog_receive(frame.samples, taps, drift=drift)
     if snr_db is not None:
         samples = add_noise(samples, 100.0 / 10.0 ** (snr_db / 10.0), np.random.default_rng(seed))
     return samples
 
 
-def direct_correlation(samples, sfd_index, chips, n_seg, lag):
-    """A[t] summed chip by chip from the formula."""
-    total = 0
-    for segment in range(n_seg):
-        x = sfd_index + 1024 + 5120 * segment
-        for n in range(2048):
-            c = chips[2048 * segment + n]
-            total += c * (samples[x + 2 * n + lag] + samples[x + 2 * n + 1 + lag])
-    return total
+def run(samples, sfd_index, frame, **settings):
+    correlation, energy = sts_correlate(samples, sfd_index, frame.chips, frame.n_seg)
+    return sts_first_path(correlation, energy, **settings)
 
 
-def test_correlation_against_formula():
+# ------------------------------------------------------------------------------
+# Correlation and energy
+# ------------------------------------------------------------------------------
+def test_correlation_and_energy_against_formula():
     frame = transmit_sts(KEY, 0x1234, 16, 2)
     rng = np.random.default_rng(3)
-    samples = np.concatenate([frame.samples + rng.normal(0, 3, frame.num_samples),
-                              np.zeros(16)])
-    correlation = sts_correlate(samples, frame.sfd_offset, frame.chips, 2)
-    for lag in (-48, -33, -1, 0, 1, 15):
-        expected = direct_correlation(samples, frame.sfd_offset, frame.chips, 2, lag)
-        assert abs(correlation[lag + 48] - expected) < 1e-6, lag
-    assert abs(correlation[48] - 2 * 2048 * 20) < 2048
+    samples = np.concatenate([frame.samples + rng.normal(0, 3, frame.num_samples)
+                              + 1j * rng.normal(0, 3, frame.num_samples), np.zeros(16)])
+    sfd = frame.sfd_offset
+    correlation, energy = sts_correlate(samples, sfd, frame.chips, 2)
+    assert len(correlation) == 64 and STS_LAGS[0] == -56 and STS_LAGS[-1] == 7
+
+    def q(m):
+        return samples[m] + samples[m + 1]
+
+    for lag in (-56, -1, 0, 1, 7):
+        total = sum(frame.chips[2048 * s + n] * q(sfd + 1024 + 5120 * s + 2 * n + lag)
+                    for s in range(2) for n in range(2048))
+        assert abs(correlation[lag + 56] - total) < 1e-6, lag
+    expected = sum(abs(q(sfd + 1024 + 5120 * s + 2 * n)) ** 2
+                   for s in range(2) for n in range(2048))
+    assert energy == pytest.approx(expected, rel=1e-12)
 
 
-@pytest.mark.parametrize("n_seg", [1, 2, 4])
-@pytest.mark.parametrize("fraction", np.arange(0.0, 1.0, 0.125))
-def test_single_path_position(n_seg, fraction):
+def test_magnitude_estimate():
+    values = np.array([3 + 4j, -8 + 1j, 0 - 5j, -2 - 2j])
+    assert list(sts_magnitude(values)) == [4 + 1.125, 8 + 0.375, 5.0, 2 + 0.75]
+
+
+# ------------------------------------------------------------------------------
+# Position against the timestamp convention
+# ------------------------------------------------------------------------------
+@pytest.mark.parametrize("n_seg", [1, 4])
+def test_single_path_every_fraction(n_seg):
     frame = transmit_sts(KEY, 99, 16, n_seg)
-    delay = 4 + fraction
-    samples = received(frame, [Finger(delay, 0.7 * np.exp(1j))])
-    result = sts_first_path(sts_correlate(samples, frame.sfd_offset, frame.chips, n_seg),
-                            HIGH_THRESH)
-    # the pair sum peaks at the middle of a held chip's first sample
-    assert result.found
-    assert abs(result.offset - (delay + 0.5)) < 3 / 64
-    assert result.quality > 80
+    rng = np.random.default_rng(n_seg)
+    errors = []
+    for step in range(64):
+        delay = 5 + step / 64
+        gain = 0.6 * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        sfd_index = frame.sfd_offset + 5
+        result = run(received(frame, [Finger(delay, gain)]), sfd_index, frame)
+        assert result.found and result.quality > 80
+        # a timestamp refers to the start of the held sample
+        errors.append(sts_time(sfd_index, result) - 64 * (frame.sfd_offset + delay))
+    assert max(np.abs(errors)) <= FIT_BOUND
 
 
-def test_first_path_ahead_of_stronger_path():
+@pytest.mark.parametrize("n_seg", [1, 4])
+@pytest.mark.parametrize("ppm", [-40.0, 40.0])
+def test_drift_correction(n_seg, ppm):
+    frame = transmit_sts(KEY, 3, 16, n_seg)
+    drift = ppm * 1e-6
+    delay = 7.3
+    samples = received(frame, [Finger(delay, 1.0)], drift=drift)
+    arrival = frame.sfd_offset * (1 + drift) + delay
+    sfd_index = int(np.floor(arrival))
+    result = run(samples, sfd_index, frame)
+    word = round(drift * 2 ** 36)
+    corrected = sts_time(sfd_index, result, drift=word, n_seg=n_seg) - 64 * arrival
+    uncorrected = sts_time(sfd_index, result, drift=0, n_seg=n_seg) - 64 * arrival
+    assert abs(corrected) <= FIT_BOUND + 2
+    # 40 ppm moves the chips' mean time by 8 (N_seg 1) to 28 (N_seg 4) units
+    assert abs(uncorrected) > (20 if n_seg == 4 else FIT_BOUND)
+
+
+# ------------------------------------------------------------------------------
+# First-path rules
+# ------------------------------------------------------------------------------
+def test_first_path_six_db_below_is_taken():
     frame = transmit_sts(KEY, 7, 16, 4)
     samples = received(frame, [Finger(2.0, 0.5), Finger(12.0, 1.0)], snr_db=0.0, seed=4)
-    result = sts_first_path(sts_correlate(samples, frame.sfd_offset, frame.chips, 4), 128)
-    assert result.first_lag in (1, 2, 3)
-    assert abs(result.offset - 2.5) < 0.1
+    result = run(samples, frame.sfd_offset + 12, frame)
+    assert result.first_lag in (-11, -10, -9)
+    assert abs(result.offset - (-10 + 0.5)) < 0.1
+
+
+def test_path_under_the_floor_is_skipped():
+    frame = transmit_sts(KEY, 8, 16, 4)
+    # 20 dB below the strongest: over the energy rule, under the 12 dB floor
+    samples = received(frame, [Finger(2.0, 0.1), Finger(12.0, 1.0)], seed=5)
+    result = run(samples, frame.sfd_offset + 12, frame)
+    assert result.first_lag in (-1, 0)
+    low_floor = run(samples, frame.sfd_offset + 12, frame, floor=7)
+    assert low_floor.first_lag in (-11, -10, -9)
 
 
 def test_segments_add_coherently():
     qualities = {}
     for n_seg in (1, 4):
         frame = transmit_sts(KEY, 500, 16, n_seg)
-        values = []
-        for seed in range(6):
-            samples = received(frame, [Finger(3.0, 1.0)], snr_db=-15.0, seed=seed)
-            values.append(sts_first_path(sts_correlate(samples, frame.sfd_offset, frame.chips,
-                                                       n_seg), 64).quality)
+        values = [run(received(frame, [Finger(3.0, 1.0)], snr_db=-15.0, seed=seed),
+                      frame.sfd_offset + 3, frame).quality for seed in range(6)]
         qualities[n_seg] = np.mean(values)
-    # four times the chips: 6 dB more peak over noise, 8 log2(4) = 16 quality steps
+    # four times the chips: 6 dB more peak over the energy, 8 log2(4) = 16 steps
     assert 12 < qualities[4] - qualities[1] < 20
 
 
@@ -84,28 +129,61 @@ def test_wrong_key_or_counter_finds_nothing():
     frame = transmit_sts(KEY, 1000, 16, 2)
     samples = received(frame, [Finger(3.0, 1.0)], snr_db=10.0, seed=8)
     for key, v in ((bytes(16), 1000), (KEY, 1001), (KEY, sts.advance(1000, 2))):
-        chips = sts.chips(key, v, 2)
-        result = sts_first_path(sts_correlate(samples, frame.sfd_offset, chips, 2), HIGH_THRESH)
-        assert not result.found or result.quality < 30
+        correlation, energy = sts_correlate(samples, frame.sfd_offset + 3, sts.chips(key, v, 2),
+                                            2)
+        assert not sts_first_path(correlation, energy).found
 
 
-def test_noise_alone():
-    rng = np.random.default_rng(11)
-    samples = add_noise(np.zeros(80000), 100.0, rng)
-    chips = sts.chips(KEY, 0, 1)
-    result = sts_first_path(sts_correlate(samples, 49152, chips, 1), HIGH_THRESH)
-    assert isinstance(result, StsResult)
-    assert not result.found
-    assert result.offset is None
+def test_noise_alone_finds_nothing():
+    samples = add_noise(np.zeros(80000), 100.0, np.random.default_rng(11))
+    correlation, energy = sts_correlate(samples, 49152, sts.chips(KEY, 0, 1), 1)
+    result = sts_first_path(correlation, energy)
+    assert not result.found and result.offset is None
 
 
-def test_early_preamble_copy_leaves_sts_on_real_path():
+def test_silence_floors_the_energy():
+    correlation, energy = sts_correlate(np.zeros(80000), 49152, sts.chips(KEY, 0, 1), 1)
+    assert energy == 0
+    result = sts_first_path(correlation, energy)
+    assert result.energy == 1 and not result.found
+
+
+# ------------------------------------------------------------------------------
+# Check against the preamble timestamp
+# ------------------------------------------------------------------------------
+def test_early_preamble_copy_fails():
     frame = transmit_sts(KEY, 42, 16, 1)
-    fake = frame.samples.copy()
-    fake[frame.sfd_offset:] = 0
+    copy = frame.samples.copy()
+    copy[frame.sfd_offset:] = 0
     real = np.concatenate([np.zeros(8), frame.samples])
-    samples = analog_receive(real + np.concatenate([fake, np.zeros(8)]), [Finger(0.0, 1.0)])
-    # the fake copy is 8 samples ahead of the real path, so the SFD index is the fake one's
-    result = sts_first_path(sts_correlate(samples, frame.sfd_offset, frame.chips, 1),
-                            HIGH_THRESH)
-    assert abs(result.offset - 8.5) < 3 / 64
+    samples = analog_receive(real + np.concatenate([copy, np.zeros(8)]), [Finger(0.0, 1.0)])
+    # the copy leads by 8 samples, so the preamble timestamp is the copy's
+    preamble_ts = 64 * frame.sfd_offset
+    sfd_index = frame.sfd_offset + 8
+    result = run(samples, sfd_index, frame)
+    check = sts_check(result, sts_time(sfd_index, result), preamble_ts)
+    assert abs(check.diff - 8 * 64) <= FIT_BOUND
+    assert check.fail
+
+
+def test_fail_rules():
+    frame = transmit_sts(KEY, 42, 16, 1)
+    samples = received(frame, [Finger(4.25, 1.0)])
+    sfd_index = frame.sfd_offset + 4
+    result = run(samples, sfd_index, frame)
+    ts_sts = sts_time(sfd_index, result)
+    truth = 64 * (frame.sfd_offset + 4.25)
+
+    assert not sts_check(result, ts_sts, truth).fail
+    assert not sts_check(result, ts_sts, truth - 30).fail
+    assert sts_check(result, ts_sts, truth - 40).fail
+    assert not sts_check(result, ts_sts, truth - 40, tol=50).fail
+    assert sts_check(result, ts_sts, truth, min_quality=result.quality + 1).fail
+    assert sts_check(result, ts_sts, truth, ts_valid=False).fail
+    assert sts_check(result, ts_sts, truth, fp_offset=64 * 57).fail
+    assert not sts_check(result, ts_sts, truth, fp_offset=64 * 56).fail
+
+    # diff saturates at 12 bits and the time difference is taken modulo 2^40
+    assert sts_check(result, ts_sts, truth - 5000).diff == 2047
+    assert sts_check(result, ts_sts, truth + 5000).diff == -2047
+    assert sts_check(result, ts_sts + 2 ** 40, truth).diff == pytest.approx(0, abs=FIT_BOUND)

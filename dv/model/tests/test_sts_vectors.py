@@ -92,21 +92,26 @@ def test_rx_record_and_result(tmp_path):
     v = int("".join(info[f"v{i}"][2:] for i in range(4)), 16)
     chips = sts.chips(key, v, 2)
     corr = np.loadtxt(tmp_path / "corr.txt", dtype=np.int64)
-    assert list(corr[:, 0]) == list(range(-48, 16))
-    for lag in (-48, 0, 1, 15):
+    assert list(corr[:, 0]) == list(range(-56, 8))
+    energy = 0
+    for segment in range(2):
+        x = sfd_index + 1024 + 5120 * segment
+        pairs = samples[x:x + 4096:2] + samples[x + 1:x + 4097:2]
+        energy += int(np.sum(pairs ** 2))
+    for lag in (-56, 0, 1, 7):
         total = 0
         for segment in range(2):
             x = sfd_index + 1024 + 5120 * segment
             for n in range(2048):
                 pair = samples[x + 2 * n + lag] + samples[x + 2 * n + 1 + lag]
                 total += chips[2048 * segment + n] * (pair[0] + 1j * pair[1])
-        row = corr[lag + 48]
+        row = corr[lag + 56]
         assert (row[1], row[2]) == (total.real, total.imag)
         assert row[3] == row[1] ** 2 + row[2] ** 2
 
     result = dict(line.split("=") for line in (tmp_path / "result.txt").read_text().split())
     assert result["found"] == "1"
-    assert int(result["noise"]) == int(np.floor(corr[:16, 3].mean()))
+    assert int(result["energy"]) == energy
     # path at 2.5 samples, peak half a sample later, SFD index on sample 2
     offset = int(result["peak_lag"]) + int(result["delta64"]) / 64
     assert abs(offset - 1.0) < 6 / 64
