@@ -86,6 +86,10 @@ commit between writing a packet and starting it is safe. A packet whose
 length is below the MAC header length or above it by more than 1,500
 octets is dropped at its start with an error status.
 
+An STS frame (5.11) takes no packet. Its start, a late start and an
+abort of it never read, drop or free a buffered packet, so packets
+written for later frames stay in order behind it.
+
 4 Receive stream
 ================
 
@@ -128,7 +132,23 @@ Bit    Name                 Set when
 4      ABORTED              an abort closed the packet
 5      SHORT_EST            an early SFD shortened the channel estimate
 6      TS_INVALID           the timestamp could not be formed
+7      STS_FAIL             the STS check of an STS frame failed (5.11)
 =====  ===================  ==================================================
+
+An STS frame has no header, so its packet holds only the four trailer
+words. The rate code, MAC header length and payload length are zero, and
+the STS result takes two fields that such a frame does not otherwise use,
+as given in the following table. The packet is written when both the
+preamble timestamp and the STS result are known, or at once when an abort
+closes the frame.
+
+=====  ========  =============================================
+Word   Bits      Content in an STS frame
+=====  ========  =============================================
+1      31:20     STS_DIFF, STS first path less the RX
+                 timestamp, signed, 1/64 sample (5.11)
+2      23:16     STS quality (5.11)
+=====  ========  =============================================
 
 The packets pass through a receive buffer of 512 words of 32 bits. A
 frame reserves four trailer words at SFD detection. The reservation
@@ -224,6 +244,8 @@ Offset   Name                  Access  Content
 0x038    RX_COUNTS             WC      receive counters (5.9)
 0x03C    RX_TS_LO              RO      last RX timestamp, bits 31:0
 0x040    RX_TS_HI              RO      last RX timestamp, upper fields
+0x044    RX_STS                RO      result of the last STS packet (5.11)
+0x048    RX_STS_CTR            RO      counter of the last STS packet
 0x050    TXS_INFO              RO      TX status record at the head (5.7)
 0x054    TXS_TIME_LO           RO      DAC-port SFD time, bits 31:0
 0x058    TXS_TIME_HI           RO      DAC-port SFD time, bits 39:32
@@ -240,13 +262,28 @@ Offset   Name                  Access  Content
 0x0A8    ACT_ANT_DELAY         RO      active bank, layout of ANT_DELAY
 0x0AC    ACT_LISTEN_TIMEOUT    RO      active bank, layout of LISTEN_TIMEOUT
 0x0B0    ACT_TURNAROUND        RO      active bank, layout of TURNAROUND
+0x0B4    ACT_STS_TX_CTR        RO      active bank, TX_V[31:0]
+0x0B8    ACT_STS_RX_CTR        RO      active bank, RX_V[31:0]
 0x0C0    DET_THRESHOLD         RW      live detection threshold
 0x0C4    FP_CTRL               RW      live first-path settings
 0x0C8    AGC_CTRL              RW      live AGC settings
+0x0CC    STS_CTRL              RW      live STS check settings
 0x0D0    CIR_CTRL              RW      channel estimate bin to read (5.10)
 0x0D4    CIR_RE                RO      real part of the bin, captures CIR_IM
 0x0D8    CIR_IM                RO      imaginary part, advances the bin
 0x0DC    CIR_INFO              RO      estimate summary
+0x100    STS_KEY0              WO      shadow bank, key K, word 0
+0x104    STS_KEY1              WO      shadow bank, key K, word 1
+0x108    STS_KEY2              WO      shadow bank, key K, word 2
+0x10C    STS_KEY3              WO      shadow bank, key K, word 3
+0x110    STS_TX_V0             RW      shadow bank, TX_V, word 0
+0x114    STS_TX_V1             RW      shadow bank, TX_V, word 1
+0x118    STS_TX_V2             RW      shadow bank, TX_V, word 2
+0x11C    STS_TX_V3             RW      shadow bank, TX_V, word 3
+0x120    STS_RX_V0             RW      shadow bank, RX_V, word 0
+0x124    STS_RX_V1             RW      shadow bank, RX_V, word 1
+0x128    STS_RX_V2             RW      shadow bank, RX_V, word 2
+0x12C    STS_RX_V3             RW      shadow bank, RX_V, word 3
 =======  ====================  ======  ====================================
 
 The fields are given in the following table. Bits not listed read zero
@@ -271,8 +308,11 @@ STATUS                15:8     GEN               0          generation of the ac
 STATUS                19:16    TXS_COUNT         0          records in the TX status FIFO
 STATUS                20       RF_TX_EN          0          o_rf_tx_en
 STATUS                21       RF_RX_EN          0          o_rf_rx_en
+STATUS                22       STS_READY         0          key and both counter values loaded (5.11)
 FRAME_CFG             2:0      RATE              3          rate code of transmitted frames, 0 to 5
 FRAME_CFG             8:4      MHR_LEN           0          MAC header octets, 0 to 16
+FRAME_CFG             12       STS_MODE          0          send and receive STS frames
+FRAME_CFG             14:13    STS_SEG           0          STS segments, 0 to 2 for 1, 2 or 4
 FRAME_CFG             23:16    N_REP             10         preamble pairs N_rep, 16 to 128 (16)
 FRAME_CFG             30:24    N_CIR             8          estimate pairs N_cir, even, 2 to 64
 RF_CFG                0        ANT_SEL           0          antenna port
@@ -291,9 +331,19 @@ AGC_CTRL              0        AGC_ENABLE        1          AGC loop on, else GA
 AGC_CTRL              15:8     AGC_TARGET        80         target mean power per complex sample, LSB squared (128)
 AGC_CTRL              21:16    AGC_BLANK         20         clocks of settling after a gain step (32)
 AGC_CTRL              29:24    GAIN_MANUAL       20         gain word when the AGC is off (32)
+STS_CTRL              7:0      STS_THRESH        80         first-path threshold over E, unsigned 5.3 (16.0)
+STS_CTRL              15:8     STS_MIN_QUAL      20         smallest quality that passes (32)
+STS_CTRL              26:16    STS_TOL           020        largest absolute STS_DIFF that passes, 1/64 sample (32)
+STS_CTRL              30:28    STS_FLOOR         4          first-path floor, right shift of the largest power
 RX_TS_HI              7:0      TS_HI             0          timestamp bits 39:32
 RX_TS_HI              8        TS_INVALID        0          the timestamp could not be formed
 RX_TS_HI              31:16    FP_OFFSET         0          first-path offset ahead of the peak, 1/64 sample
+RX_STS                11:0     DIFF              0          STS_DIFF of the last STS packet, signed
+RX_STS                23:16    QUALITY           0          STS quality of the last STS packet
+RX_STS                24       FAIL              0          STS_FAIL of the last STS packet
+RX_STS_CTR            31:0     CTR               0          RX_V[31:0] used by the last STS packet
+ACT_STS_TX_CTR        31:0     CTR               0          active TX_V[31:0], advanced at each STS start
+ACT_STS_RX_CTR        31:0     CTR               0          active RX_V[31:0], advanced by each passed frame
 CIR_CTRL              9:0      BIN               0          next bin to read, 0 to 1,023
 CIR_RE                31:0     RE                0          real part of bin BIN, sign-extended from 24 bits
 CIR_IM                31:0     IM                0          imaginary part captured by the last CIR_RE read
@@ -301,6 +351,9 @@ CIR_INFO              9:0      PEAK_BIN          0          bin of the largest m
 CIR_INFO              22:16    PAIRS             0          pairs accumulated, est.pairs
 CIR_INFO              24       VALID             0          the estimate can be read
 CIR_INFO              25       reserved          0          reads zero
+STS_KEYi              31:0     KEY               0          key bytes 4i to 4i + 3, byte 4i in bits 31:24
+STS_TX_Vi             31:0     TX_V              0          TX_V bytes 4i to 4i + 3, byte 4i in bits 31:24
+STS_RX_Vi             31:0     RX_V              0          RX_V bytes 4i to 4i + 3, byte 4i in bits 31:24
 ====================  =======  ================  =========  ==========================================
 
 DET_THRESHOLD is the detection threshold relative to the mean detection
@@ -328,7 +381,8 @@ Times are compared modulo 2^40. A time t is at or past a time T when
 ----------------------------------
 
 Every frame setting (FRAME_CFG, RF_CFG, ANT_DELAY, LISTEN_TIMEOUT,
-TURNAROUND) has a shadow, a pending and an active copy. Software writes
+TURNAROUND, and the STS key and counter values of 5.11) has a shadow, a
+pending and an active copy. Software writes
 the shadow bank. The active bank drives o_cfg, together with the 8-bit
 generation, and can be read back at the ACT registers. Its reset value is
 the reset value of the shadow bank, with generation zero.
@@ -353,7 +407,8 @@ o_cfg changes in no other clock. A boundary commit requested while idle in
 access clock a is therefore seen on o_cfg from clock a + 2. A timed commit
 is due from the clock after the first clock c > a whose device time is at
 or past COMMIT_TIME (bits 5:0 ignored), and stays due once it is due, also
-across a load of the device time.
+across a load of the device time. The STS key and counter values are
+copied only when they were written (5.11).
 
 A transmit frame is in progress from the clock after its TX command is
 accepted until the clock of tx_stat.done. It ends earlier in the clock of
@@ -382,8 +437,8 @@ progress, so it is applied with the abort in the clock after the abort's
 access clock, exactly like a boundary commit.
 
 The ranges of the frame settings (5.1, 5.2) are the receiver limits of the
-air interface specification, section 10, with rate codes 0 to 5 and MAC
-headers of 0 to 16 octets. Settings inside them can always be committed.
+air interface specification, section 10, with rate codes 0 to 5, MAC
+headers of 0 to 16 octets and STS_SEG codes 0 to 2. Settings inside them can always be committed.
 
 5.5 Sequencer
 -------------
@@ -462,7 +517,7 @@ so no command is ever seen in REARM, and the table has no column for it.
 ABORT in access clock a pulses rx_cmd.abort in clock a + 1. It also pulses
 tx_cmd.abort in clock a + 1 if a started frame has neither reached
 tx_stat.done nor been refused, or tx_cmd.drop if a delayed start is waiting, so the waiting
-frame's packet is discarded. IRQ_STATUS.ABORT is set. The sequencer goes
+frame's packet is discarded (an STS frame has none). IRQ_STATUS.ABORT is set. The sequencer goes
 to IDLE, or with RX_REARM set in the active bank to REARM in clock a + 1
 and LISTEN from clock a + 2, when rx_cmd.arm rises again.
 
@@ -490,7 +545,8 @@ DAC port (mub_pkg). If D(c) is below 3, tx_cmd.start is given in clock
 c + 1 with tx_cmd.lane equal to D(c). The first sample then leaves in clock c + 1 + TX_LATENCY on that lane, which
 puts the SFD reference exactly at TX_TIME. If D(c) is 2^33 or more, the
 time is already past or inside the pipeline lead: tx_cmd.drop is given in
-clock c + 1 instead, the packet is discarded and a LATE record is written.
+clock c + 1 instead, the packet is discarded (an STS frame has none) and a
+LATE record is written.
 In a clock that loads the device time the sequencer does neither and
 evaluates D again in the next clock. With no load, a start whose clock
 c + 1 would be a + 1 or earlier is late, and the earliest start that is
@@ -534,6 +590,7 @@ count of the start's result when the abort came after that result, the
 count of the drop's result when a waiting delayed start was aborted, and
 zero when the abort came in the clock of tx_cmd.start. An abort in the
 clock of tx_stat.done leaves a SENT record.
+Every record of an STS frame carries zero OCTETS.
 
 5.8 Interrupts and errors
 -------------------------
@@ -561,6 +618,8 @@ ERROR       0    TXS_OVERFLOW    a TX status record was lost
 ERROR       1    CMD_IGNORED     a sequencer command was ignored
 ERROR       2    RX_DROPPED      rx_evt.dropped
 ERROR       3    RX_CUT          rx_evt.cut
+ERROR       4    STS_KEY         an STS frame met STS_READY clear (5.11)
+ERROR       5    STS_LIMIT       an STS frame met a full counter (5.11)
 ==========  ===  ==============  =========================================
 
 5.9 Receive status
@@ -611,3 +670,151 @@ CIR_IM reads walks the estimate from any start bin. A read of CIR_RE while
 VALID is clear completes without wait states, with PSLVERR and zero data,
 and captures nothing. A receive frame that starts during the wait states
 of a CIR_RE read does not change the bin that the read returns.
+
+5.11 STS frames
+---------------
+
+With FRAME_CFG.STS_MODE set in the active bank, every frame that is
+started is sent as an STS frame of N_seg segments (air interface
+specification, section 12), and every frame that is acquired is received
+as one. The chips come from the session key K and a 128-bit counter
+value, TX_V for the frames that the block sends and RX_V for the frames
+that it receives. Software places an identifier of the sender in
+V[127:32], so that every sender has its own counter space, and V[31:0]
+counts AES blocks. K, TX_V and RX_V are each written as four words. Word i
+holds bytes 4i to 4i + 3 with byte 4i in bits 31:24, so word 3 of a
+counter value holds V[31:0].
+
+5.11.1 Loading
+~~~~~~~~~~~~~~
+
+K, TX_V and RX_V each have a written flag in the shadow bank. A write to
+any of the four words of a value sets its flag, whatever its strobes. A
+commit request (5.4) ORs the three flags into the pending bank, so that a
+request that replaces a pending one keeps the flags of the earlier
+request, and clears them in the shadow bank. Applying the commit copies
+every flagged value to the active bank and clears the pending flags. A
+value whose flag is clear keeps its active value, with every advance it
+has made. The active key cannot be read.
+
+STATUS.STS_READY is set when the active key was loaded by a commit and
+both TX_V and RX_V were loaded by that commit or a later one. Reset
+clears it. A commit that loads the key but not TX_V, RX_V or both clears
+it until the missing values have been loaded by a later commit.
+
+A frame may use its counter value V when STS_READY is set and
+V[31:0] + 16 N_seg, computed without wrapping, is at most FFFFFFFF. The
+advanced value therefore always fits, and V[31:0] never wraps. Software
+must load a new key or a new V[127:32] before the counter runs out.
+
+5.11.2 Transmit
+~~~~~~~~~~~~~~~
+
+The transmit path latches K, the active TX_V and N_seg in the clock of
+tx_cmd.start. An STS start that may use its counter gives TXR_OK with 0
+octets, also when no packet is buffered, and the active TX_V[31:0]
+advances by 16 N_seg in the clock of that tx_stat.result_valid. A frame
+that is later aborted has therefore used its blocks, and no block is sent
+twice. An STS start that may not use its counter gives TXR_BAD_LEN with 0
+octets, sends nothing and leaves TX_V unchanged. It sets ERROR.STS_KEY
+when STS_READY was clear and ERROR.STS_LIMIT otherwise.
+
+The TX status records of STS frames follow 5.7, and a buffered packet is
+never touched (section 3).
+
+5.11.3 Receive check
+~~~~~~~~~~~~~~~~~~~~
+
+The receive path latches K, the active RX_V and N_seg at acq_evt.acquired
+and runs acquisition, the channel estimate and the first-path unit on the
+preamble as for any frame, which gives the RX timestamp ts. It then
+correlates the STS at 64 lags, -56 to +7 samples around the SFD reference
+of the tracked path, finds the STS first path and expresses it as a time
+ts_sts in the units of ts, with the antenna delay removed as in ts. The
+STS unit description (section 5) gives the search, the fit, the drift
+correction and the quality in full. The result is
+
+.. code-block:: text
+
+   STS_DIFF = ts_sts - ts, taken modulo 2^40 as a signed value,
+              saturated to -2,047 .. +2,047 (1/64 sample)
+
+so a positive STS_DIFF puts the STS path later than the preamble's first
+path. The quality is 8 log2 of the STS path's power over the mean power of
+a lag that holds no path, in a piecewise-linear form, from 0 to 255.
+
+The frame passes when every one of these holds:
+
+* it may use its counter value (5.11.1);
+* TS_INVALID is clear;
+* FP_OFFSET is at most 3,584 (56 samples), because the STS lags reach no
+  further ahead of the tracked path;
+* a lag crosses the STS threshold;
+* the absolute value of STS_DIFF is at most STS_TOL;
+* the quality is at least STS_MIN_QUAL.
+
+Otherwise STS_FAIL is set. STS_DIFF and the quality are zero when the
+frame may not use its counter value, when no lag crosses the threshold
+and when an abort closes the packet. FP_WINDOW should therefore be at
+most 56 bins for STS frames, so that the preamble search never reports a
+first path that the STS check cannot see. A frame that may not use its
+counter value sets ERROR.STS_KEY or ERROR.STS_LIMIT as on transmit, in the
+clock of its result.
+
+The active RX_V[31:0] advances by 16 N_seg in the clock of the result of
+a frame that passes. A frame that fails, or ends before its result, leaves
+RX_V unchanged. A frame that cannot reserve its trailer (section 4) is
+still checked and advances RX_V when it passes.
+
+STS_CTRL is read once per frame, when the search starts (STS unit
+description, section 6). A write applies to every frame whose search
+starts in a later clock. STS_THRESH and STS_FLOOR set the threshold,
+STS_TOL and STS_MIN_QUAL the pass rule.
+
+5.11.4 Packet and RX_STS
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The packet of an STS frame is the trailer of section 4 with the STS
+fields. RX_STS and RX_STS_CTR are loaded from every STS packet in the
+clock after it is written (rx_evt.frame_done), also from a packet closed
+by an abort, and hold until the next STS packet. RX_STS_CTR is the
+RX_V[31:0] that the frame latched, so software can find the peer's
+counter after a loss. A frame that leaves no packet leaves both registers
+unchanged.
+
+5.11.5 Requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The outcomes of requests that meet on the STS state are given in the
+following table.
+
+==========================================  ===================================================
+Case                                        Outcome
+==========================================  ===================================================
+an advance in the clock in which a commit   the advance acts on the old value. A commit that
+is applied                                  loads that value overwrites it, any other keeps the
+                                            advanced value
+a write of a key or counter word, or a      both take effect, because the write and the request
+commit request, in the clock of an advance  change the shadow and pending banks and the advance
+                                            the active bank
+a commit requested during an STS frame      it waits for the end of the frame (5.4). A receive
+                                            frame ends at acq_evt.released, 1,024 samples after
+                                            its last sample
+ABORT during an STS transmit frame          the frame stops (5.5). TX_V keeps its advance, the
+                                            record is ABORTED with zero OCTETS and no packet is
+                                            touched
+ABORT during an STS receive frame after     the packet is closed at once with ABORTED and
+its SFD and before its result               STS_FAIL, zero STS_DIFF and quality. RX_V does not
+                                            advance, and RX_STS is loaded from the packet
+a result in the clock of rx_cmd.abort       the result is discarded, with the outcome of the
+                                            row above
+a TX start accepted during an STS receive   the receive frame is aborted as in the row above
+frame, also in the clock of its SFD         (5.5). The transmit frame uses TX_V, so it takes no
+                                            block of the frame being received
+a read of ACT_STS_TX_CTR or ACT_STS_RX_CTR  the value before the advance
+in the clock of an advance
+reset                                       K, TX_V, RX_V, their flags, STS_READY, RX_STS,
+                                            RX_STS_CTR and STS_CTRL return to their reset
+                                            values, and a frame in progress ends as in
+                                            section 2
+==========================================  ===================================================
