@@ -24,7 +24,7 @@ import pool  # noqa: E402
 from run_tests import expected_seconds  # noqa: E402
 
 DEFAULT_LISTS = ["unit_acq", "unit_cir", "unit_fe", "unit_fp", "unit_host",
-                 "unit_rake", "unit_rx", "unit_tx", "top", "integ"]
+                 "unit_rake", "unit_rx", "unit_sts", "unit_tx", "top", "integ"]
 DEFAULT_FLAGS = ("--binary --timing --assert --coverage-line --coverage-user "
                  "--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-initial unique -O2 "
                  "-MAKEFLAGS OPT_FAST=-O1")
