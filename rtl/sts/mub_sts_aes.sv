@@ -43,6 +43,7 @@ module mub_sts_aes (
     logic [3:0][7:0] a;
     logic [3:0][7:0] b;
     logic      [7:0] total;
+    // Row 0 sits in a[3], so the row below a[r] is a[r-1]
     a     = column;
     total = a[0] ^ a[1] ^ a[2] ^ a[3];
     for (int r = 0; r < 4; r++) begin
