@@ -149,6 +149,11 @@ def counter_blocks(v, count):
     return np.frombuffer(b"".join(rows), dtype=np.uint8).reshape(count, BLOCK_BYTES)
 
 
+def counter_fits(v, n_seg):
+    """Whether a frame may use V: V[31:0] + 16 N_seg, not wrapped, is at most FFFFFFFF."""
+    return (counter_value(v) & COUNTER_MASK) + BLOCKS_PER_SEGMENT * n_seg <= COUNTER_MASK
+
+
 def advance(v, n_seg):
     """Counter value after one frame of n_seg segments."""
     v = counter_value(v)

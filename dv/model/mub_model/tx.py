@@ -222,6 +222,8 @@ def transmit_sts(key, v, n_rep, n_seg):
         raise ValueError(f"N_seg {n_seg} is not 1, 2 or 4")
     key = sts.as_bytes(key)
     v = sts.counter_value(v)
+    if not sts.counter_fits(v, n_seg):
+        raise ValueError(f"counter {v & sts.COUNTER_MASK:08x} has no room for {n_seg} segments")
     chips = sts.chips(key, v, n_seg)
 
     # Preamble and SFD, then gap and chips per segment

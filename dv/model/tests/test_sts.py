@@ -118,6 +118,7 @@ def test_frame_chips_extend_shorter_frames():
     key = bytes(range(16, 32))
     v = 0xFEDCBA98_76543210_00112233_7FFFFFF0
     four = sts.chips(key, v, 4)
+    assert np.array_equal(sts.chip_stream(key, v, 8192), four)
     assert np.array_equal(sts.chips(key, v, 1), four[:2048])
     assert np.array_equal(sts.chips(key, sts.advance(v, 1), 1), four[2048:4096])
 
@@ -173,9 +174,29 @@ def test_sts_frame_layout(n_rep, n_seg):
         assert frame.chip_start(segment) == start + 1024
 
 
+def test_specification_example():
+    key = bytes.fromhex("000102030405060708090A0B0C0D0E0F")
+    v = 0x00112233445566778899AABBCCDDEEFF
+    blocks = sts.chip_blocks(key, v, 1)
+    assert blocks[0].tobytes().hex() == APPENDIX_C1_OUTPUT
+    assert blocks[1].tobytes().hex() == "dd78873daa5d87f8e497bef5411ece32"
+    chips = sts.chips(key, v, 1)
+    assert list(chips[:8]) == [1, -1, -1, 1, -1, 1, 1, -1]
+    assert list(chips[128:136]) == [-1, -1, 1, -1, -1, -1, 1, -1]
+
+
+def test_counter_limit():
+    assert sts.counter_fits(0xFFFFFFEF, 1)
+    assert not sts.counter_fits(0xFFFFFFF0, 1)
+    assert sts.counter_fits((0xABCD << 32) | 0xFFFFFFBF, 4)
+    assert not sts.counter_fits((0xABCD << 32) | 0xFFFFFFC0, 4)
+    with pytest.raises(ValueError):
+        transmit_sts(bytes(16), 0xFFFFFFF0, 16, 1)
+
+
 def test_sts_frame_counter_and_refusals():
-    frame = transmit_sts(bytes(16), 0xFFFFFFF0, 16, 2)
-    assert frame.next_v == 0x00000010
+    frame = transmit_sts(bytes(16), (7 << 32) | 0xFFFFFFD0, 16, 2)
+    assert frame.next_v == (7 << 32) | 0xFFFFFFF0
     assert framing.sts_segments(3) is None
     assert [framing.sts_segments(code) for code in range(3)] == [1, 2, 4]
     with pytest.raises(ValueError):

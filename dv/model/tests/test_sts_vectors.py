@@ -29,7 +29,7 @@ def ecb(key, data):
 
 def test_tx_files(tmp_path):
     key = "000102030405060708090a0b0c0d0e0f"
-    v = "0123456789abcdef00112233fffffff8"
+    v = "0123456789abcdef00112233ffffffb8"
     assert sts_model_vectors.main(["tx", "--key", key, "--v", v, "--seg", "2", "--nrep", "20",
                                    "--lane", "1", "--out", str(tmp_path)]) == 0
     assert (tmp_path / "packet.txt").read_text() == ""
@@ -40,7 +40,7 @@ def test_tx_files(tmp_path):
     assert (info["n_seg"], info["sts_seg"], info["lane"]) == ("4", "2", "1")
     assert [info[f"key{i}"] for i in range(4)] == ["0x00010203", "0x04050607", "0x08090a0b",
                                                     "0x0c0d0e0f"]
-    assert info["v3"] == "0xfffffff8" and info["next_v3"] == "0x00000038"
+    assert info["v3"] == "0xffffffb8" and info["next_v3"] == "0xfffffff8"
     assert info["next_v2"] == info["v2"] == "0x00112233"
 
     dac = np.loadtxt(tmp_path / "dac.txt", dtype=np.int64)
@@ -59,7 +59,7 @@ def test_aes_file_against_library(tmp_path):
 
 def test_chip_files_back_to_back(tmp_path):
     key = "2b7e151628aed2a6abf7158809cf4f3c"
-    v = "000000000000000000000000fffffff0"
+    v = "0000000000000000000000ab000000f0"
     assert sts_model_vectors.main(["chips", "--key", key, "--v", v, "--seg", "0",
                                    "--frames", "2", "--out", str(tmp_path)]) == 0
     assert (tmp_path / "frame.hex").read_text().split() == [key, v, "0"]
@@ -67,7 +67,7 @@ def test_chip_files_back_to_back(tmp_path):
     bits = [int(b) for b in (tmp_path / "chips.bin").read_text().split()]
     assert len(blocks) == 32 and len(bits) == 4096
 
-    counters = [0xFFFFFFF0 + j if j < 16 else j - 16 for j in range(32)]
+    counters = [(0xAB << 32) | (0xF0 + j) for j in range(32)]
     for j, line in enumerate(blocks):
         counter, cipher = (bytes.fromhex(field) for field in line.split())
         assert counter == counters[j].to_bytes(16, "big")
