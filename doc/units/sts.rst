@@ -1,0 +1,237 @@
+====================================
+mub_sts secure-ranging unit
+====================================
+
+1 Structure
+===========
+
+The secure-ranging unit sends and checks STS frames (air interface
+specification, section 12). Its chips come from AES-128 in counter mode
+under the session key. The transmit path holds one generator, and the
+receive side holds a second generator, the correlator and the first-path
+logic, so the two directions share no state. The host delivers the key
+and the counter value of each direction in mub_sts_key_s, and the
+generators latch them at their frame start. The unit is built from the
+modules given in the following table.
+
+==================  ===========================================================
+Module              Function
+==================  ===========================================================
+mub_sts_sbox        AES S-box, a constant table written by gen_sbox.py
+mub_sts_aes         AES-128 encryption, one round per clock
+mub_sts_gen         counter, block requests and chip buffer, two chips a clock
+mub_sts_corr        64-lag correlator and received energy
+mub_sts_fp          lag power, threshold, first path, fit and result
+mub_sts             receive frame control and the connection of the above
+==================  ===========================================================
+
+mub_tx instantiates mub_sts_gen with its own AES core.
+
+2 AES core
+==========
+
+mub_sts_aes encrypts only, because counter mode needs no decryption. The
+state and the round key are kept in flops. A block accepted in clock a is
+combined with the key in that clock, and each of the next ten clocks
+applies one round (SubBytes, ShiftRows, MixColumns except in the last
+round, AddRoundKey) with 16 S-boxes. The next round key is made one clock
+ahead from the registered one with four further S-boxes, so the data path
+starts every round from a flop. Byte 0 of the key, the block and the
+result is in bits 127:120.
+
+The result is given with o_done in clock a + 11 and held until the next
+one. o_ready is high while idle and in the last round, so blocks can be
+accepted every 10 clocks. i_clear drops the block in flight, and a start
+in the clock of a clear is not accepted.
+
+3 Generator
+===========
+
+mub_sts_gen latches the key, V[127:32] and the counter V[31:0] at i_start
+and requests the frame's 16 N_seg blocks in counter order, V[31:0] + j for
+block j. A block is started only when the chip buffer has room for its
+result, so the core never stalls. The buffer holds the current block,
+which shifts out from bit 127, and the next block, and up to two chips
+leave per clock in frame order (o_chip[0] first, set for a -1 chip).
+
+The chip stream needs 1.5 chips per clock on average during a segment,
+one block per 85.3 clocks, against one block per 10 clocks from the core.
+From 16 clocks after i_start (LEAD_CLOCKS) the generator offers two chips
+in every clock until fewer than two chips of the frame remain, for any
+pattern of takes. A start or i_stop in any clock flushes the buffer and
+the core and begins the new frame cleanly. i_sts.ok is not used by the
+generator, because the transmit start and the receive check act on it.
+
+4 Correlator
+============
+
+4.1 Lags and energy
+-------------------
+
+The correlator works on the derotated samples r (smp, three per clock,
+8 bits per rail) and the tracked SFD reference sfd_idx, taken with
+tl.sfd. The chips of segment s start at sample x_s = sfd_idx + 1024 +
+5120 s. With q[m] = r[m] + r[m + 1], the sum of the two samples of a chip,
+the correlator forms for each of the 64 lags t = -56 to +7
+
+.. code-block:: text
+
+   A[t] = sum over s = 0 .. N_seg - 1, n = 0 .. 2047 of
+          c[2048 s + n] * q[x_s + 2 n + t]
+
+coherently over every segment, and the received energy at lag zero
+
+.. code-block:: text
+
+   E = sum over s, n of |q[x_s + 2 n]|^2
+
+which is the expectation of the power of A[t] at a lag that holds no path,
+signal and noise included. Both are exact integers with no rounding. The
+chips c come from the receive generator, started at tl.frame_start with
+the active RX_V. The lag window reaches 56 samples ahead of the tracked
+path, so it covers a first path up to 56 samples ahead of the strongest.
+
+4.2 Sample order
+----------------
+
+The last sample that any lag needs is sfd_idx + 5120 N_seg + 6. By the
+timeline of the mub_acq description (section 7), tl.sfd comes with the a
+peak of the last SFD pair, about 650 clocks before the first sample that
+lag -56 needs (sfd_idx + 968), so the correlator has its chips and sfd_idx
+well before the segment starts. An rx_cmd.abort, a tl.abort or a
+tl.frame_start clears the frame in progress, and no result of that frame
+is given afterwards.
+
+5 First path and result
+=======================
+
+5.1 Threshold and first path
+----------------------------
+
+After the last segment the lag powers P[t] = Re(A[t])^2 + Im(A[t])^2 are
+formed exactly. With E' = max(E, 1), P_max the largest P of the window and
+STS_THRESH and STS_FLOOR from STS_CTRL, a lag is over the threshold when
+
+.. code-block:: text
+
+   8 P[t] > STS_THRESH * E'   and   P[t] >= floor(P_max / 2^STS_FLOOR)
+
+The first rule keeps noise out and the second the sidelobes of the
+sequence itself, which scale with the signal. At its reset value of 4,
+STS_FLOOR places the floor 12 dB below the strongest path, which passes a
+first path 6 dB below it. The first path t_f is the lowest lag over the
+threshold. When no lag is over it, the frame has no STS path. The peak t_m
+is the lowest lag in t_f to +6 with P[t] >= P[t + 1], or +6 when there is
+none.
+
+5.2 Fit
+-------
+
+The fit uses the magnitude estimate
+
+.. code-block:: text
+
+   M[t] = max(|Re A[t]|, |Im A[t]|) + floor(3 min(|Re A[t]|, |Im A[t]|) / 8)
+
+With u = M[t_m + 1] - M[t_m - 1] and w = M[t_m] - min(M[t_m - 1],
+M[t_m + 1]), the fraction in 1/64 sample is
+
+.. code-block:: text
+
+   delta = sign(u) * min(32, floor((32 |u| + floor(w / 2)) / w))
+
+and delta is zero when t_m is -56 or w is not positive. This is the
+three-point fit of the triangle that a chip held for two samples gives
+against the two-sample pair sum, rounded to the nearest 1/64 sample and
+limited to half a sample. The quotient comes from a pipelined restoring
+divider with six quotient bits.
+
+5.3 Time and difference
+-----------------------
+
+The path moves with the sampling drift between the SFD reference and the
+STS chips, whose mean lies 1024 + 2047.5 + 2560 (N_seg - 1) samples after
+it. With drift = tl.drift taken with tl.sfd (2^-36 sample per sample) and
+K given in the following table, the motion in 1/64 sample is
+
+.. code-block:: text
+
+   drift_corr = floor((drift * K + 2^30) / 2^31)
+
+=====  ========
+N_seg  K
+=====  ========
+1      6,143
+2      11,263
+4      21,503
+=====  ========
+
+and the STS first path, in the units of the RX timestamp, is
+
+.. code-block:: text
+
+   ts_sts = (64 (sfd_idx + t_m) + delta - drift_corr + STS_ALIGN - A) mod 2^40
+   STS_DIFF = ts_sts - ts, as a signed value modulo 2^40, limited to +-2,047
+
+with STS_ALIGN = -32 and A the antenna delay of the frame's port, latched
+at tl.frame_start. ts is the frame's RX timestamp from the first-path
+unit. The fit places a path at its plateau point, half a sample after the
+start of the hold under the pulse model of the mub_fp description, section
+2, and STS_ALIGN moves it to the start of the hold, to which the RX
+timestamp refers. Under that model a noise-free single path gives ts_sts
+within 2.2/64 sample of the true time over every sample fraction.
+
+5.4 Quality and pass rule
+-------------------------
+
+The quality compares the peak with the energy reference through a
+piecewise-linear logarithm. For an integer x of at least 1, with e the
+position of its leading one (floor(log2 x)) and f the three bits below it
+(floor(8 x / 2^e) - 8),
+
+.. code-block:: text
+
+   L(x)    = 8 e + f
+   quality = min(255, max(0, L(P[t_m]) - L(E')))
+
+so the quality is 8 log2(P[t_m] / E') to within one unit. For one path
+with a per-sample SNR of g, P[t_m] / E' is at most 2048 N_seg 2 g / (1 +
+2 g), because the pair sum doubles the SNR. A clean path therefore gives
+a quality of at most about 88, 96 or 104 for N_seg 1, 2 or 4, and the
+first rule of section 5.1 at its reset value needs a quality above 32.
+
+The pass rule is that of the interface specification, section 5.11.3.
+When the frame may not use its counter value (i_sts.ok clear at
+tl.frame_start) or no lag is over the threshold, STS_DIFF and the quality
+are zero and the frame fails.
+
+6 Timing
+========
+
+STS_CTRL is sampled in the clock in which smp carries sample
+sfd_idx + 5120 N_seg + 6, the last sample of the frame that any lag
+needs. The search starts from there, and sts_res.valid follows once the
+powers, the search, the fit and the divider are done. The result always
+comes before tl.release_fe, which passes sample sfd_idx + 5120 N_seg +
+1023, about 339 clocks after the last needed sample.
+
+7 Word lengths
+==============
+
+The widths of the receive datapath are given in the following table. None
+of them drops a bit, because the rails are limited to +-127.
+
+=============================  =======  ======================================
+Quantity                       Bits     Range
+=============================  =======  ======================================
+Sample rail r                  8        signed, +-127
+Pair sum rail q                9        signed, +-254
+Correlation rail A             22       signed, 254 x 8,192 at most
+Lag power P                    43       unsigned, at most 8.66e12
+Energy E                       30       unsigned, 8,192 x 2 x 254^2 at most
+Magnitude M                    22       unsigned
+Fraction delta                 7        signed, +-32, 1/64 sample
+Drift correction drift_corr    8        signed, at most 84 in magnitude
+STS_DIFF                       12       signed, +-2,047, 1/64 sample
+Quality                        8        unsigned
+=============================  =======  ======================================
