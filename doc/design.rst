@@ -9,7 +9,10 @@ The block is one synchronous design on i_clk with the synchronous
 active-low reset i_rst_n. The host unit (mub_host) owns the registers, the
 configuration banks, the frame sequencer and device time. The transmit
 path is mub_tx. The receive path is mub_fe, mub_acq, mub_cir, mub_fp,
-mub_rake and mub_rx. Units pass only the packed structures of mub_pkg,
+mub_rake and mub_rx. The secure-ranging unit (rtl/sts) checks STS frames
+beside mub_fp on the receive side (mub_sts), and mub_tx holds its own
+copy of the unit's chip generator, so transmit and receive share no
+STS state. Units pass only the packed structures of mub_pkg,
 connected by name in mub_top. Each unit has its own directory below rtl/
 and its own file list.
 
@@ -51,7 +54,20 @@ tx_cmd.start is high, and never while a frame is in progress. This makes
 acquisition win over a commit in the same clock.
 
 live (mub_live_s) holds the registers that retune while a frame is in
-progress. Units read them directly.
+progress. Units read them directly. sts_ctrl (mub_sts_ctrl_s) carries
+STS_CTRL in the same way to mub_sts.
+
+cfg.sts_mode selects STS frames and cfg.sts_seg their segment count. The
+key and the counter values are frame settings, but they travel outside
+cfg because only the two generators use them. The host drives sts_tx
+with the key and the active TX_V and sts_rx with the key and the active
+RX_V (mub_sts_key_s). Each also carries ok, high when STS_READY is set
+and the counter has room for the frame's 16 N_seg blocks (interface
+specification, section 5.11.1). mub_tx latches sts_tx with cfg at
+tx_cmd.start, and mub_sts latches sts_rx at tl.frame_start. The counter
+that each latch reads never advances in that clock, because a transmit
+advance comes in the clock after the start and a receive advance only
+with the result of a frame that has started.
 
 3.2 Host to transmit path
 -------------------------
@@ -70,7 +86,14 @@ whole packet is buffered. TXR_BAD_LEN refuses a start whose packet is
 shorter than the latched MAC header length, longer than that length plus
 1,500 octets, or was cut on write at 1,516 octets. The packet is then
 dropped. pkt_ready is high while a whole packet or an error entry is
-buffered. busy is high from start to the last sample. done pulses in the
+buffered.
+
+With cfg.sts_mode set, tx_cmd.start sends an STS frame and reads no
+packet. The start gives TXR_OK with 0 octets when sts_tx.ok is set and
+TXR_BAD_LEN with 0 octets, sending nothing, when it is clear. The host
+advances the active TX_V in the clock of that TXR_OK. tx_cmd.drop of an
+STS frame gives TXR_DROPPED with 0 octets and removes no packet, and
+tx_cmd.abort stops the generator and drops no packet. busy is high from start to the last sample. done pulses in the
 clock in which the last sample is on the DAC port, and aborted pulses
 instead when an abort ends the frame.
 
@@ -94,6 +117,11 @@ search resumes (a false alarm). released pulses with tl.release_fe, when
 the frame's last sample plus one estimate window (1,024 samples) has
 passed the front end. For commits the receive frame ends there, or at an
 abort, an SFD time-out or a header error.
+
+An STS frame has no header. Acquisition takes its end index as
+sfd_idx + 5120 N_seg - 1 at tl.sfd, in place of rxhdr.end_idx, and gives
+release_fe by the same rule, and rake does not start on it. rxhdr does
+not pulse for an STS frame.
 
 rx_evt reports from the back end: hdr_valid when the PHY header and HCS
 of block 0 and the MAC header blocks pass, hdr_err when any of them fails,
@@ -184,6 +212,27 @@ rxhdr from the back end gives the index of the frame's last sample once
 the header is decoded (valid), and stop when the frame ends early
 (a header error). Rake stops its frame at either, and acquisition uses
 end_idx for release_fe.
+
+3.9 STS check
+-------------
+
+mub_sts takes smp, tl (frame_start, sfd, sfd_idx, drift, abort), cfg,
+sts_rx, sts_ctrl, ts from mub_fp and rx_cmd.abort. It correlates the STS
+of the frame and gives sts_res (mub_sts_res_s) once per STS frame that
+reached its SFD: valid, fail, STS_DIFF, the quality and the RX_V[31:0]
+that the frame used. The mub_sts description gives the arithmetic and the
+clock of the result, which always comes before tl.release_fe. mub_sts
+drops its frame at rx_cmd.abort, tl.abort and tl.frame_start, and
+sts_res.valid is never high in the clock of any of them.
+
+The back end writes the trailer-only packet of an STS frame when both ts
+and sts_res of that frame have arrived, and takes sts_res only while
+that STS frame is open. A packet closed by an abort before the result
+carries ABORTED and STS_FAIL with a zero STS_DIFF and quality. With
+rx_evt.frame_done of every STS packet, the back end gives rx_sts
+(mub_rx_sts_s) to the host, which loads RX_STS and RX_STS_CTR from it.
+The host advances the active RX_V in the clock of sts_res.valid with fail
+clear, whether or not the frame could reserve its trailer.
 
 4 Memories
 ==========
