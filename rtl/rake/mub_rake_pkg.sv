@@ -67,12 +67,10 @@ package mub_rake_pkg;
 
   // 2^14 / CORDIC gain, the start vector that yields 2^14 cos and sin
   localparam int CORDIC_X0 = 9949;
-  // 2^15 / CORDIC gain, to take the gain off a vector magnitude
-  localparam int CORDIC_INV = 19898;
-  localparam int CORDIC_INV_FRAC = 15;
-
-  // Four pilots in the pilot sum
-  localparam int PILOT_SHIFT = 2;
+  // 2^17 / (3 x CORDIC gain), to take the gain and the three pilots off the
+  // magnitude of the pilot sum
+  localparam int PILOT_INV = 26531;
+  localparam int PILOT_INV_FRAC = 17;
 
   // atan(2^-i) in 2^-16 cycles, padded to a power of two
   localparam logic [ANGLE_W-1:0] ATAN_TABLE[16] = '{

@@ -107,7 +107,9 @@ module mub_rake_track
   // ---------------------------------------------------------------------------
   // Block register and pilot sum
   // ---------------------------------------------------------------------------
-  // Pilots are +1, -1, +1, -1 at positions 0, 4, 8 and 12.
+  // Pilots are +1, -1, +1, -1 at positions 0, 4, 8 and 12. Pilot 0 is left
+  // out of the sum, because its Hadamard column is the only one with a
+  // nonzero sum and so takes every DC offset left on the samples.
   comb_block_t                block_r;
   logic signed [    COMB_W:0] pair_re_r  [2];
   logic signed [    COMB_W:0] pair_im_r  [2];
@@ -116,8 +118,8 @@ module mub_rake_track
 
   always_ff @(posedge i_clk) begin
     if (o_take) block_r <= i_block;
-    pair_re_r[0] <= (COMB_W + 1)'(block_r[0].re) - (COMB_W + 1)'(block_r[4].re);
-    pair_im_r[0] <= (COMB_W + 1)'(block_r[0].im) - (COMB_W + 1)'(block_r[4].im);
+    pair_re_r[0] <= -(COMB_W + 1)'(block_r[4].re);
+    pair_im_r[0] <= -(COMB_W + 1)'(block_r[4].im);
     pair_re_r[1] <= (COMB_W + 1)'(block_r[8].re) - (COMB_W + 1)'(block_r[12].re);
     pair_im_r[1] <= (COMB_W + 1)'(block_r[8].im) - (COMB_W + 1)'(block_r[12].im);
     pilot_re_r   <= CORDIC_W'(pair_re_r[0]) + CORDIC_W'(pair_re_r[1]);
@@ -177,7 +179,7 @@ module mub_rake_track
   assign acquiring = (acq_count_r != COUNT_W'(ACQ_BLOCKS));
   assign mag_in    = ((cordic_x >>> OUT_SHIFT) > CORDIC_W'(2 ** MAG_IN_W - 1)) ?
                      '1 : MAG_IN_W'(cordic_x >>> OUT_SHIFT);
-  assign amp_inst = AMP_W'(amp_prod_r >> (CORDIC_INV_FRAC + PILOT_SHIFT - AMP_FRAC));
+  assign amp_inst = AMP_W'(amp_prod_r >> (PILOT_INV_FRAC - AMP_FRAC));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -194,7 +196,7 @@ module mub_rake_track
       unique case (state_r)
         ST_ERROR: begin
           error_r    <= have_phase_r ? signed'(cordic_angle - theta_r) : '0;
-          amp_prod_r <= mag_in * RECIP_W'(CORDIC_INV);
+          amp_prod_r <= mag_in * RECIP_W'(PILOT_INV);
           if (!have_phase_r) theta_r <= cordic_angle;
         end
         ST_LOOP: begin

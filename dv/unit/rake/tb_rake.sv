@@ -61,6 +61,11 @@ module tb_rake;
   int        min_repeats;
   bit        need_overlap;
   bit        overlapped;
+  real       dc_re;
+  real       dc_im;
+  real       dc_gain_limit;
+  real       dc_gain_max;
+  bit        dither_on;
 
   // Monitor state
   int        frame_now;
@@ -138,6 +143,11 @@ module tb_rake;
     min_repeats = 0;
     need_overlap = 0;
     overlapped = 0;
+    dc_re = 0.0;
+    dc_im = 0.0;
+    dc_gain_limit = 0.0;
+    dc_gain_max = 0.0;
+    dither_on = 0;
     case (test_case)
       // One path, +100 ppm, across the index wrap
       "single": begin
@@ -147,6 +157,25 @@ module tb_rake;
         fr.phase0   = 2.1;
         frames.push_back(fr);
         min_skips = 1;
+      end
+      // A constant offset of a tenth of a pilot sample on every sample, as a
+      // DC estimate held from the preamble leaves it, with the carrier
+      // turning 5 degrees per block against it. It falls on pilot 0 alone,
+      // and the amplitude and phase references must not follow it. The
+      // samples are dithered, because a held pilot chip is otherwise rounded
+      // the same way in all 16 rows, and the offset then moves the pilots'
+      // rounding by up to 2 % of a block.
+      "dc_offset": begin
+        fr            = new("dc_offset", 64, 64'd40000);
+        fr.drift_tl   = 40.0e-6;
+        fr.freq       = 5.0 / 360.0 / 512.0;
+        fr.phase0     = 0.3;
+        frames.push_back(fr);
+        dc_re         = 2.0;
+        dc_im         = -1.5;
+        dc_gain_limit = 0.005;
+        dither_on     = 1;
+        check_from    = 24;
       end
       // Estimate with no pair: no finger sent, one path on the tracked bin
       "no_pair": begin
@@ -379,12 +408,23 @@ module tb_rake;
     return SIDX_W'(idx % IDX_MOD);
   endfunction
 
-  function automatic logic signed [FE_W-1:0] quantize(real x);
-    int v;
-    v = $rtoi(x * SAMPLE_GAIN + ((x >= 0.0) ? 0.5 : -0.5));
+  function automatic logic signed [FE_W-1:0] quantize(real x, real offset);
+    int  v;
+    real y;
+    y = x * SAMPLE_GAIN + offset;
+    v = $rtoi(y + ((y >= 0.0) ? 0.5 : -0.5));
     if (v > 127) v = 127;
     if (v < -127) v = -127;
     return FE_W'(v);
+  endfunction
+
+  // Uniform in -1/2 to 1/2 front-end step, fixed per sample and rail
+  function automatic real dither(longint idx, int rail);
+    longint unsigned h;
+    if (!dither_on) return 0.0;
+    h = (longint'(idx) * 64'd2654435761 + longint'(rail) * 64'd40503) ^ 64'h5bd1e995;
+    h = (h * 64'd2246822519) >> 16;
+    return real'(h & 64'hffff) / 65536.0 - 0.5;
   endfunction
 
   function automatic bit hit(longint t, longint idx);
@@ -415,8 +455,8 @@ module tb_rake;
           sum_im += im;
         end
       end
-      smp.s[k].re <= quantize(sum_re);
-      smp.s[k].im <= quantize(sum_im);
+      smp.s[k].re <= quantize(sum_re, dc_re + dither(idx + k, 0));
+      smp.s[k].im <= quantize(sum_im, dc_im + dither(idx + k, 1));
     end
 
     tl.frame_start <= 1'b0;
@@ -523,8 +563,8 @@ module tb_rake;
           sum_im += x_im;
         end
       end
-      cache_re[idx] = quantize(sum_re);
-      cache_im[idx] = quantize(sum_im);
+      cache_re[idx] = quantize(sum_re, dc_re + dither(idx, 0));
+      cache_im[idx] = quantize(sum_im, dc_im + dither(idx, 1));
     end
     re = cache_re[idx];
     im = cache_im[idx];
@@ -810,6 +850,29 @@ module tb_rake;
     return $sqrt(num_re ** 2 + num_im ** 2) / den;
   endfunction
 
+  // Distance of the complex least-squares gain of a block's scaled symbols
+  // from one, which takes in both the amplitude and the phase reference
+  function automatic real block_gain_error(rake_frame fr, int b);
+    real num_re;
+    real num_im;
+    real den;
+    num_re = 0.0;
+    num_im = 0.0;
+    den    = 0.0;
+    for (int n = 0; n < 12; n++) begin
+      real est_re;
+      real est_im;
+      int  m;
+      m      = DATA_POS[n];
+      est_re = 10.0 * real'(block_syms[n].re) / real'(block_syms[n].amp);
+      est_im = 10.0 * real'(block_syms[n].im) / real'(block_syms[n].amp);
+      num_re += fr.q_re[b][m] * est_re + fr.q_im[b][m] * est_im;
+      num_im += fr.q_re[b][m] * est_im - fr.q_im[b][m] * est_re;
+      den    += fr.q_re[b][m] ** 2 + fr.q_im[b][m] ** 2;
+    end
+    return $sqrt((num_re / den - 1.0) ** 2 + (num_im / den) ** 2);
+  endfunction
+
   function automatic void check_block(rake_frame fr, int f, int b);
     real block_sq;
     block_sq = 0.0;
@@ -839,6 +902,14 @@ module tb_rake;
       end
     end
     if (fr.gauss) check_model(fr, b);
+    if (dc_gain_limit > 0.0 && b >= check_from) begin
+      real gain_error;
+      gain_error = block_gain_error(fr, b);
+      if (gain_error > dc_gain_max) dc_gain_max = gain_error;
+      if (gain_error > dc_gain_limit)
+        fail($sformatf("%s block %0d: gain %.4f off one with a DC offset, limit %.4f", fr.name,
+                       b, gain_error, dc_gain_limit));
+    end
     if (verbose) $display("%s block %0d: rms error %.3f gain %.4f", fr.name, b, $sqrt(block_sq / 12.0),
                           block_gain(fr, b));
   endfunction
@@ -1029,6 +1100,9 @@ module tb_rake;
       if (rms > fr.rms_limit) fail($sformatf("%s: rms error over %.2f", fr.name, fr.rms_limit));
       if (err_max[f] > fr.max_limit) fail($sformatf("%s: error over %.2f", fr.name, fr.max_limit));
     end
+    if (dc_gain_limit > 0.0)
+      $display("gain off one with the DC offset by %.4f at most (limit %.4f)", dc_gain_max,
+               dc_gain_limit);
     $display("slips: %0d skips, %0d repeats, %0d finger lag checks", skips, repeats, lag_checks);
     if (skips + repeats > 1 && lag_checks == 0) fail("finger lags never compared");
     if (skips < min_skips) fail("no skip was forced");
