@@ -10,7 +10,9 @@ work began, by working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
 budgets. A second review of the plan added six cases, and the channel
 estimate readout added later was reviewed the same way. A code review of
-the design before release added three cases (section 5). Each finding below
+the design before release added three cases (section 5), and the plan of
+the secure-ranging unit was reviewed before its design work (section
+6). Each finding below
 gives the failing case, its severity, the fix now in the design and the
 test or run that covers it. Test names are entries of the lists in
 dv/tests/ and run with ``make test-sim TESTS=name``.
@@ -303,3 +305,164 @@ channel estimate.
        clear. CIR_INFO.GROUP is removed and its bit is reserved.
      - cir_early_sfd_golay, cir_early_sfd, top_rx_short_est,
        top_rx_short_est_group, ctrl_cir_readout
+
+6 Review of the secure-ranging unit
+===================================
+
+The plan of the secure-ranging unit (STS frames, air interface
+specification, section 12) was reviewed before its design work in the
+same way, against the requirements and the released design. Its cases
+are given in the following table. A row whose test does not exist yet
+says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An STS frame is aborted while segment 1 is on the air. The counter
+       advanced only at the end of a sent frame, so the next frame sends
+       the same counter blocks again, and a recording of the first frame
+       predicts its chips.
+     - High
+     - TX_V advances by 16 N_seg with the transmit path's TXR_OK for the
+       start, whatever the frame's later end, so an aborted frame has
+       used its blocks.
+     - Not yet written: a host test that aborts STS frames in every part
+       and reads ACT_STS_TX_CTR.
+   * - S2
+     - A TX start is accepted while an STS frame is received, and the
+       receiver finds its SFD in the clock of tx_cmd.start. With one
+       counter, the transmit frame latched the value before the receive
+       advance and sent the blocks that the peer was sending.
+     - High
+     - Separate counters TX_V and RX_V. The transmit frame uses TX_V,
+       and RX_V advances only with a passing result, never at an SFD.
+     - Not yet written: a host test with the SFD in the clock of
+       tx_cmd.start.
+   * - S3
+     - Three devices share one key and one counter. One misses a reply,
+       stays behind and then sends blocks that another device has
+       already sent. A plain preamble and SFD, or a false SFD, also
+       advanced the counter with no check.
+     - High
+     - Software puts a sender identifier in V[127:32], so each sender has
+       its own counter space. RX_V advances only on a frame that passes,
+       and RX_STS_CTR reports the counter that a frame used, so software
+       can resynchronise.
+     - Not yet written: top-level tests of back-to-back frames between
+       two devices, of a mismatched counter and of a plain preamble
+       without an STS.
+   * - S4
+     - A late, refused or aborted STS start drops the oldest buffered
+       data packet, which belongs to a later frame, and an STS start
+       with an empty queue is refused with NO_PACKET.
+     - High
+     - An STS frame never reads, drops or frees a queue entry. A late
+       start writes LATE and a refused start BAD_LEN, both with zero
+       octets.
+     - Not yet written: transmit unit and top-level tests with a data
+       packet queued behind late, refused and aborted STS starts.
+   * - S5
+     - One noise-free path. The STS offset from sfd_idx was compared with
+       the preamble first path measured from the estimate's peak bin,
+       which is 256 in one frame and 257 in the next, so STS_DIFF moved by
+       a whole sample and left out the timestamp's corrections and its
+       half-sample term. A frame with an invalid timestamp passed.
+     - High
+     - The STS first path is a time in the timestamp's units with
+       STS_ALIGN = -32 (mub_sts description, section 5.3), STS_DIFF is
+       its difference to the RX timestamp, and a frame with TS_INVALID
+       fails.
+     - test_single_path_every_fraction of the reference model's
+       test_sts_rx.py (64 fractions, N_seg 1 and 4, within 4/64 sample of
+       the true time). RTL test not yet written.
+   * - S6
+     - Devices 40 ppm apart. The STS peak lies at the mean time of its
+       chips, up to 0.43 sample after the SFD reference at N_seg 4, so
+       STS_DIFF carried up to 28/64 sample of drift.
+     - High
+     - The drift from tl.drift is removed over the mean chip offset
+       (mub_sts description, section 5.3). The peak loss of 0.5 to 1.3 dB
+       from the spread over the frame is not corrected.
+     - test_drift_correction of the reference model's test_sts_rx.py
+       (+-40 ppm, N_seg 1 and 4). RTL test not yet written.
+   * - S7
+     - A clean frame at high SNR. The sequence's own sidelobes against a
+       noise mean over 16 lags exceeded a factor of 16 on about 7 % of
+       frames, which then took an early first path.
+     - High
+     - The noise reference is the received energy E, the exact
+       expectation of the power at an empty lag, and a lag must also
+       reach the largest power shifted right by STS_FLOOR.
+     - Not yet written: a test that measures the rate of early false
+       first paths at high SNR and at -15 dB per sample. The rate is not
+       yet stated.
+   * - S8
+     - A first path 40 samples ahead of the strongest. The preamble
+       search finds it, but the STS lags -32 to +15 do not reach it and
+       its power raised the noise lags, so an honest frame failed.
+     - Medium
+     - The lags are -56 to +7 with no noise lags. A frame whose preamble
+       first path lies more than 56 samples ahead fails, and FP_WINDOW
+       should be at most 56 bins for STS frames.
+     - Not yet written.
+   * - S9
+     - An abort in segment 2 left the back end waiting for an STS result
+       that never came, so the output stalled, or a late result passed to
+       the next frame.
+     - Medium
+     - mub_sts drops its frame at rx_cmd.abort, tl.abort and
+       tl.frame_start. The back end takes a result only inside its own
+       frame, and an aborted packet carries ABORTED and STS_FAIL with a
+       zero STS_DIFF and quality.
+     - Not yet written.
+   * - S10
+     - A counter is written, a commit requested and then replaced by a
+       second request, and the written mark is lost. An advance in the
+       clock of a commit application had no stated outcome.
+     - Medium
+     - Written flags are ORed into the pending bank by each request and
+       cleared when the commit is applied. An advance in that clock acts
+       on the old value and is overwritten by a loading commit
+       (interface specification, section 5.11.5).
+     - Not yet written: host tests of both cases.
+   * - S11
+     - STS_SEG code 3 was let into the bank and treated differently by
+       transmit and receive, against the rule that the banks hold no
+       setting out of range.
+     - Medium
+     - Code 3 is a range error at the register port (PSLVERR). The
+       generator asserts that it never reaches a start.
+     - Not yet written: the register-port limit test for STS_SEG.
+   * - S12
+     - A long session or a badly chosen counter wraps V[31:0] and repeats
+       every block.
+     - Medium
+     - A frame may run only when V[31:0] + 16 N_seg is at most FFFFFFFF.
+       Otherwise the start is refused or the frame fails, and
+       ERROR.STS_LIMIT is set. The counter never wraps.
+     - sts_gen_seg2_limit (generator at the last counter value allowed).
+       Host and top-level tests not yet written.
+   * - S13
+     - After a reset the key is zero, and STS frames run under a key that
+       anyone can compute.
+     - Medium
+     - STATUS.STS_READY needs a loaded key and both counters loaded with
+       it or later. Without it a start is refused and a frame fails, and
+       ERROR.STS_KEY is set.
+     - Not yet written.
+   * - S14
+     - The register fields, resets, word lengths and edge rules (zero
+       energy, the last lag, the peak for the quality) were not given,
+       so two implementers would differ.
+     - Low
+     - The interface specification, sections 5.2 and 5.11, and the
+       mub_sts description, sections 5 and 7, give them.
+     - The header test (test_regs_header.py in make test-model) once the
+       STS registers are in mub_reg_pkg and sw/mub_regs.h.
