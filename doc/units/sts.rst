@@ -208,6 +208,17 @@ are zero and the frame fails.
 6 Timing
 ========
 
+The latencies of the unit are given in the following table.
+
+===========================================  ==============================
+Step                                         Clocks
+===========================================  ==============================
+AES block, start to o_done                   11
+AES blocks back to back                      one every 10
+Generator, i_start to the first chips        13
+Generator, i_start to two chips every clock  16 (LEAD_CLOCKS)
+===========================================  ==============================
+
 STS_CTRL is sampled in the clock in which smp carries sample
 sfd_idx + 5120 N_seg + 6, the last sample of the frame that any lag
 needs. The search starts from there, and sts_res.valid follows once the
