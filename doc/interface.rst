@@ -755,9 +755,9 @@ The frame passes when every one of these holds:
 
 Otherwise STS_FAIL is set. STS_DIFF and the quality are zero when the
 frame may not use its counter value, when no lag crosses the threshold
-and when an abort closes the packet. FP_WINDOW should therefore be at
-most 56 bins for STS frames, so that the preamble search never reports a
-first path that the STS check cannot see. A frame that may not use its
+and when an abort closes the packet. Because of the third rule, FP_WINDOW
+should be at most 56 bins for STS frames, so that the preamble search
+never reports a first path that the STS check cannot see. A frame that may not use its
 counter value sets ERROR.STS_KEY or ERROR.STS_LIMIT as on transmit, in the
 clock of its result.
 
@@ -775,9 +775,9 @@ STS_TOL and STS_MIN_QUAL the pass rule.
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The packet of an STS frame is the trailer of section 4 with the STS
-fields. RX_STS and RX_STS_CTR are loaded from every STS packet in the
-clock after it is written (rx_evt.frame_done), also from a packet closed
-by an abort, and hold until the next STS packet. RX_STS_CTR is the
+fields. RX_STS and RX_STS_CTR show the fields of every STS packet, also
+of one closed by an abort, from the clock after its rx_evt.frame_done, and
+hold them until the next STS packet. RX_STS_CTR is the
 RX_V[31:0] that the frame latched, so software can find the peer's
 counter after a loss. A frame that leaves no packet leaves both registers
 unchanged.
