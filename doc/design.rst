@@ -86,16 +86,17 @@ whole packet is buffered. TXR_BAD_LEN refuses a start whose packet is
 shorter than the latched MAC header length, longer than that length plus
 1,500 octets, or was cut on write at 1,516 octets. The packet is then
 dropped. pkt_ready is high while a whole packet or an error entry is
-buffered.
+buffered. busy is high from start to the last sample. done pulses in the
+clock in which the last sample is on the DAC port, and aborted pulses
+instead when an abort ends the frame.
 
 With cfg.sts_mode set, tx_cmd.start sends an STS frame and reads no
 packet. The start gives TXR_OK with 0 octets when sts_tx.ok is set and
 TXR_BAD_LEN with 0 octets, sending nothing, when it is clear. The host
-advances the active TX_V in the clock of that TXR_OK. tx_cmd.drop of an
-STS frame gives TXR_DROPPED with 0 octets and removes no packet, and
-tx_cmd.abort stops the generator and drops no packet. busy is high from start to the last sample. done pulses in the
-clock in which the last sample is on the DAC port, and aborted pulses
-instead when an abort ends the frame.
+advances the active TX_V in the clock of that TXR_OK. The host never gives
+tx_cmd.drop for an STS frame, because a drop removes the oldest buffered
+packet, and tx_cmd.abort of an STS frame stops the generator and drops no
+packet.
 
 3.3 Host to receive path
 ------------------------

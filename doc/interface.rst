@@ -516,10 +516,11 @@ so no command is ever seen in REARM, and the table has no column for it.
 
 ABORT in access clock a pulses rx_cmd.abort in clock a + 1. It also pulses
 tx_cmd.abort in clock a + 1 if a started frame has neither reached
-tx_stat.done nor been refused, or tx_cmd.drop if a delayed start is waiting, so the waiting
-frame's packet is discarded (an STS frame has none). IRQ_STATUS.ABORT is set. The sequencer goes
-to IDLE, or with RX_REARM set in the active bank to REARM in clock a + 1
-and LISTEN from clock a + 2, when rx_cmd.arm rises again.
+tx_stat.done nor been refused, or tx_cmd.drop if a delayed start of a data
+frame is waiting, so the waiting frame's packet is discarded. No
+tx_cmd.drop is given for an STS frame. IRQ_STATUS.ABORT is set. The
+sequencer goes to IDLE, or with RX_REARM set in the active bank to REARM
+in clock a + 1 and LISTEN from clock a + 2, when rx_cmd.arm rises again.
 
 o_rf_tx_en is high in TX_SEND, which lasts from the clock of tx_cmd.start
 through the clock of tx_stat.done (or of the refusal or the abort).
@@ -545,8 +546,9 @@ DAC port (mub_pkg). If D(c) is below 3, tx_cmd.start is given in clock
 c + 1 with tx_cmd.lane equal to D(c). The first sample then leaves in clock c + 1 + TX_LATENCY on that lane, which
 puts the SFD reference exactly at TX_TIME. If D(c) is 2^33 or more, the
 time is already past or inside the pipeline lead: tx_cmd.drop is given in
-clock c + 1 instead, the packet is discarded (an STS frame has none) and a
-LATE record is written.
+clock c + 1 instead, the packet is discarded and a LATE record is
+written. For an STS frame no tx_cmd.drop is given, and the LATE record is
+written in the same clock as for a data frame.
 In a clock that loads the device time the sequencer does neither and
 evaluates D again in the next clock. With no load, a start whose clock
 c + 1 would be a + 1 or earlier is late, and the earliest start that is
@@ -717,7 +719,8 @@ advances by 16 N_seg in the clock of that tx_stat.result_valid. A frame
 that is later aborted has therefore used its blocks, and no block is sent
 twice. An STS start that may not use its counter gives TXR_BAD_LEN with 0
 octets, sends nothing and leaves TX_V unchanged. It sets ERROR.STS_KEY
-when STS_READY was clear and ERROR.STS_LIMIT otherwise.
+when STS_READY was clear and ERROR.STS_LIMIT otherwise, in the clock of
+that tx_stat.result_valid.
 
 The TX status records of STS frames follow 5.7, and a buffered packet is
 never touched (section 3).
