@@ -29,6 +29,10 @@ rx     a received STS frame as derotated samples and the floating-point
        from -56 to 7: lag, re and im of A[t], and P[t]. result.txt holds
        found, energy (E), first_lag, peak_lag, delta64 (the fraction in
        1/64 sample, rounded) and quality (rounded).
+
+Keys and counter values not given are drawn from the seed. With --after N,
+tx and attack write the frame that follows N frames of the same N_seg sent
+from --v, so its counter value is V advanced N times.
 """
 
 import argparse
@@ -203,6 +207,8 @@ def parse_arguments(argv):
     parser.add_argument("--nrep", type=int, default=16, help="tx: preamble pairs, 16 to 128")
     parser.add_argument("--lane", type=int, default=0, choices=range(LANES),
                         help="tx: DAC lane of the first sample (recorded in frame.txt)")
+    parser.add_argument("--after", type=int, default=0,
+                        help="tx, attack: earlier frames of the session sent from --v")
     parser.add_argument("--count", type=int, default=64, help="aes: blocks")
     parser.add_argument("--frames", type=int, default=1, help="chips: frames back to back")
     parser.add_argument("--advance", type=int, default=8,
@@ -236,6 +242,9 @@ def main(argv=None):
         write_aes(args.out, args.count, rng)
         return 0
     key, v = session(args, rng)
+    if args.kind in ("tx", "attack"):
+        for _ in range(args.after):
+            v = sts.advance(v, framing.sts_segments(args.seg))
     if args.kind == "tx":
         write_tx(args.out, key, v, args.nrep, args.seg, args.lane)
     elif args.kind == "attack":

@@ -134,3 +134,14 @@ def test_attack_frame(tmp_path):
     assert np.array_equal(dac, expected)
     # the STS part carries the real frame alone
     assert np.array_equal(dac[sfd + 8:], frame.iq[sfd:])
+
+
+def test_frames_after_the_first(tmp_path):
+    key = "2b7e151628aed2a6abf7158809cf4f3c"
+    v = "00000001000000020000000300000100"
+    assert sts_model_vectors.main(["tx", "--key", key, "--v", v, "--seg", "1", "--after", "3",
+                                   "--out", str(tmp_path)]) == 0
+    info = read_frame(tmp_path / "frame.txt")
+    assert (info["v0"], info["v3"], info["next_v3"]) == ("0x00000001", "0x00000160", "0x00000180")
+    frame = transmit_sts(bytes.fromhex(key), int(v, 16) + 3 * 32, 16, 2)
+    assert np.array_equal(np.loadtxt(tmp_path / "dac.txt", dtype=np.int64), frame.iq)
