@@ -211,10 +211,11 @@ intermediate word is in range. A refused write sets no ERROR or IRQ_STATUS
 bit. Because the reset values are in range, the shadow, pending and active
 banks never hold a setting outside these ranges.
 
-Reads of the write-only registers (CMD, TXS_POP) return zero with no
-error. PSTRB selects the bytes that a write changes. For a command, W1C or
-clearing register, a bit whose byte strobe is low is written as zero. Read
-data is zero whenever PSLVERR is set or no read is in progress.
+Reads of the write-only registers (CMD, TXS_POP, STS_KEY0 to STS_KEY3)
+return zero with no error. PSTRB selects the bytes that a write changes.
+For a command, W1C or clearing register, a bit whose byte strobe is low is
+written as zero. Read data is zero whenever PSLVERR is set or no read is
+in progress.
 
 5.2 Register map
 ----------------
