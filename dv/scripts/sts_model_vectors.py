@@ -27,8 +27,9 @@ rx     a received STS frame as derotated samples and the floating-point
        sts_seg, n_seg, sts_thresh, sts_floor, delay (path delay in samples,
        times 1,000), key0..key3 and v0..v3. corr.txt holds one line per lag
        from -56 to 7: lag, re and im of A[t], and P[t]. result.txt holds
-       found, energy (E), first_lag, peak_lag, delta64 (the fraction in
-       1/64 sample, rounded) and quality (rounded).
+       found, energy (E), first_lag, peak_lag, delta (the fraction in 1/64
+       sample), quality and ts_sts (with no drift and no antenna delay),
+       by the fixed-point rules of the STS unit description, section 5.
 
 Keys and counter values not given are drawn from the seed. With --after N,
 tx and attack write the frame that follows N frames of the same N_seg sent
@@ -46,7 +47,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from mub_model import framing, sts  # noqa: E402
 from mub_model.channel import add_noise, analog_receive  # noqa: E402
 from mub_model.rx_float import (STS_FLOOR_RESET, STS_LAGS, STS_THRESH_RESET,  # noqa: E402
-                                Finger, sts_correlate, sts_first_path)
+                                TIME_MOD, Finger, sts_correlate, sts_first_path, sts_time)
 from mub_model.tx import DAC_LIMIT, transmit_sts  # noqa: E402
 
 LANES = 3
@@ -187,7 +188,8 @@ def write_rx(out, key, v, n_rep, code, delay, snr_db, rng, thresh=STS_THRESH_RES
     values = dict(found=int(result.found), energy=int(result.energy),
                   first_lag=result.first_lag if result.found else 0,
                   peak_lag=result.peak_lag if result.found else 0,
-                  delta64=int(round(64 * result.delta)), quality=int(round(result.quality)))
+                  delta=result.fraction, quality=result.quality,
+                  ts_sts=sts_time(first_idx + sfd_index, result) % TIME_MOD if result.found else 0)
     (out / "result.txt").write_text("".join(f"{name}={value}\n" for name, value in values.items()))
     return result
 

@@ -463,19 +463,18 @@ def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samp
 # STS receiver
 # ------------------------------------------------------------------------------
 STS_LAGS = np.arange(-56, 8)
-STS_DELTA_LIMIT = 0.5
 STS_FRACTION = 64
+STS_FRACTION_LIMIT = 32
 STS_DIFF_LIMIT = 2047
 STS_FP_LIMIT = 56
+STS_QUALITY_LIMIT = 255
 STS_THRESH_RESET = 128
 STS_FLOOR_RESET = 4
 STS_TOL_RESET = 32
-DRIFT_UNIT = 2.0 ** -36
-TIME_MOD = 1 << 40
-
-# The three-point fit places a path at its plateau point, half a sample
-# after the start of the hold, and a timestamp refers to the start.
+STS_MIN_QUAL_RESET = 32
 STS_ALIGN = -32
+STS_DRIFT_K = {1: 6143, 2: 11263, 4: 21503}
+TIME_MOD = 1 << 40
 
 
 @dataclasses.dataclass
@@ -485,8 +484,8 @@ class StsResult:
     energy: float
     first_lag: int = None
     peak_lag: int = None
-    delta: float = 0.0
-    quality: float = 0.0
+    fraction: int = 0
+    quality: int = 0
 
     @property
     def found(self):
@@ -495,13 +494,14 @@ class StsResult:
     @property
     def offset(self):
         """STS first path in samples after the SFD index, None when no lag passed."""
-        return None if self.peak_lag is None else self.peak_lag + self.delta
+        return None if self.peak_lag is None else self.peak_lag + self.fraction / STS_FRACTION
 
 
 @dataclasses.dataclass
 class StsCheck:
-    time: float
+    time: int
     diff: int
+    quality: int
     fail: bool
     reasons: list
 
@@ -518,8 +518,8 @@ def sts_correlate(samples, sfd_index, chips, n_seg):
     """A[t] over the lag window and the energy E, coherent over every segment.
 
     q[m] = r[m] + r[m + 1] is the chip-pair sum, A[t] the sum of c q[x + t]
-    over the chips, and E the sum of |q[x]|^2 at lag zero, which is the
-    expectation of |A[t]|^2 at a lag that holds no path.
+    over the chips, and E the sum of |q[x]|^2 at lag zero. Integer samples
+    give exact integers.
     """
     samples = np.asarray(samples, dtype=np.complex128)
     chips = np.asarray(chips)
@@ -534,14 +534,20 @@ def sts_correlate(samples, sfd_index, chips, n_seg):
 
 
 def sts_magnitude(correlation):
-    """M = max(|I|, |Q|) + 3/8 min(|I|, |Q|)."""
+    """M = max(|I|, |Q|) + floor(3 min(|I|, |Q|) / 8)."""
     rails = np.abs(np.stack([correlation.real, correlation.imag]))
-    return rails.max(axis=0) + 0.375 * rails.min(axis=0)
+    return rails.max(axis=0) + np.floor(3.0 * rails.min(axis=0) / 8.0)
 
 
-def sts_first_path(correlation, energy, thresh=STS_THRESH_RESET, floor=STS_FLOOR_RESET,
-                   magnitude=sts_magnitude):
-    """First lag over both thresholds, its local maximum and the fraction.
+def sts_log2(value):
+    """L(x) = 8 e + f, e the leading one's position and f the three bits below it."""
+    value = max(int(value), 1)
+    e = value.bit_length() - 1
+    return 8 * e + (8 * value >> e) - 8
+
+
+def sts_first_path(correlation, energy, thresh=STS_THRESH_RESET, floor=STS_FLOOR_RESET):
+    """First lag over both thresholds, its local maximum, fraction and quality.
 
     thresh is STS_THRESH (1/8 steps over the energy) and floor STS_FLOOR
     (a lag must reach the largest power shifted right by floor).
@@ -554,20 +560,23 @@ def sts_first_path(correlation, energy, thresh=STS_THRESH_RESET, floor=STS_FLOOR
         return result
 
     first = int(np.argmax(over))
+    last = len(power) - 2
     peak = first
-    while peak < len(power) - 2 and power[peak] < power[peak + 1]:
+    while peak < last and power[peak] < power[peak + 1]:
         peak += 1
+    peak = min(peak, last)
     result.first_lag = int(STS_LAGS[first])
     result.peak_lag = int(STS_LAGS[peak])
-    result.quality = float(np.clip(8.0 * np.log2(max(power[peak], 1.0) / energy), 0.0, 255.0))
+    result.quality = int(np.clip(sts_log2(power[peak]) - sts_log2(energy), 0, STS_QUALITY_LIMIT))
 
-    # three-point fit of the triangle
-    m = magnitude(correlation)
+    # three-point fit of the triangle, nearest 1/64 sample
+    m = sts_magnitude(correlation)
     if peak > 0:
-        low = min(m[peak - 1], m[peak + 1])
-        if m[peak] > low:
-            delta = (m[peak + 1] - m[peak - 1]) / (2.0 * (m[peak] - low))
-            result.delta = float(np.clip(delta, -STS_DELTA_LIMIT, STS_DELTA_LIMIT))
+        u = m[peak + 1] - m[peak - 1]
+        w = m[peak] - min(m[peak - 1], m[peak + 1])
+        if w > 0:
+            size = min(STS_FRACTION_LIMIT, int((32 * abs(u) + np.floor(w / 2)) // w))
+            result.fraction = int(np.sign(u)) * size
     return result
 
 
@@ -576,34 +585,36 @@ def sts_drift_correction(drift, n_seg):
 
     drift is tl.drift in 2^-36 sample per sample.
     """
-    mean_offset = framing.STS_GAP_SAMPLES + 2047.5 + 2560.0 * (n_seg - 1)
-    return drift * DRIFT_UNIT * mean_offset * STS_FRACTION
+    return (drift * STS_DRIFT_K[n_seg] + (1 << 30)) >> 31
 
 
 def sts_time(sfd_index, result, drift=0, n_seg=1, antenna_delay=0):
     """ts_sts in device-time units (1/64 sample), before the modulo."""
-    return (STS_FRACTION * (sfd_index + result.peak_lag) + STS_FRACTION * result.delta
+    return (STS_FRACTION * (sfd_index + result.peak_lag) + result.fraction
             - sts_drift_correction(drift, n_seg) + STS_ALIGN - antenna_delay)
 
 
-def sts_check(result, ts_sts, ts, tol=STS_TOL_RESET, min_quality=0, ts_valid=True,
-              fp_offset=0):
-    """diff = ts_sts - ts saturated to 12 bits, and the fail rule."""
-    diff = 0
+def sts_check(result, ts_sts, ts, tol=STS_TOL_RESET, min_quality=STS_MIN_QUAL_RESET,
+              ts_valid=True, fp_offset=0, counter_ok=True):
+    """STS_DIFF, quality and STS_FAIL by the pass rule."""
     reasons = []
+    if not counter_ok:
+        reasons.append("counter value not usable")
     if not result.found:
         reasons.append("no lag over the threshold")
-    else:
-        raw = int(np.rint(ts_sts - ts)) % TIME_MOD
+    diff = quality = 0
+    if counter_ok and result.found:
+        raw = int(ts_sts - ts) % TIME_MOD
         if raw >= TIME_MOD // 2:
             raw -= TIME_MOD
         diff = int(np.clip(raw, -STS_DIFF_LIMIT, STS_DIFF_LIMIT))
+        quality = result.quality
         if abs(diff) > tol:
-            reasons.append(f"|diff| {abs(diff)} over {tol}")
-        if result.quality < min_quality:
-            reasons.append(f"quality {result.quality:.1f} under {min_quality}")
+            reasons.append(f"|STS_DIFF| {abs(diff)} over {tol}")
+        if quality < min_quality:
+            reasons.append(f"quality {quality} under {min_quality}")
     if not ts_valid:
         reasons.append("preamble timestamp invalid")
     if fp_offset > STS_FRACTION * STS_FP_LIMIT:
-        reasons.append("preamble first path beyond the STS window")
-    return StsCheck(time=ts_sts, diff=diff, fail=bool(reasons), reasons=reasons)
+        reasons.append("preamble first path beyond the STS lags")
+    return StsCheck(time=ts_sts, diff=diff, quality=quality, fail=bool(reasons), reasons=reasons)

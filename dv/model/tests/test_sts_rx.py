@@ -7,8 +7,9 @@ import pytest
 
 from mub_model import sts
 from mub_model.channel import add_noise, analog_receive
-from mub_model.rx_float import (STS_LAGS, Finger, sts_check, sts_correlate, sts_first_path,
-                                sts_magnitude, sts_time)
+from mub_model.rx_float import (STS_LAGS, Finger, sts_check, sts_correlate,
+                                sts_drift_correction, sts_first_path, sts_log2, sts_magnitude,
+                                sts_time)
 from mub_model.tx import transmit_sts
 
 KEY = bytes.fromhex("000102030405060708090a0b0c0d0e0f")
@@ -53,7 +54,13 @@ def test_correlation_and_energy_against_formula():
 
 def test_magnitude_estimate():
     values = np.array([3 + 4j, -8 + 1j, 0 - 5j, -2 - 2j])
-    assert list(sts_magnitude(values)) == [4 + 1.125, 8 + 0.375, 5.0, 2 + 0.75]
+    assert list(sts_magnitude(values)) == [5, 8, 5, 2]
+    assert list(sts_magnitude(np.array([16 + 8j, -8 - 16j]))) == [19, 19]
+
+
+def test_piecewise_log2():
+    assert [sts_log2(x) for x in (0, 1, 2, 3, 8, 9, 15, 16, 255, 2 ** 40)] == [
+        0, 0, 8, 12, 24, 25, 31, 32, 63, 320]
 
 
 # ------------------------------------------------------------------------------
@@ -86,6 +93,9 @@ def test_drift_correction(n_seg, ppm):
     sfd_index = int(np.floor(arrival))
     result = run(samples, sfd_index, frame)
     word = round(drift * 2 ** 36)
+    # K = 2 (1024 + 2047.5 + 2560 (N_seg - 1)) gives the mean chip offset in 1/64 sample
+    assert abs(sts_drift_correction(word, n_seg)
+               - drift * 64 * (1024 + 2047.5 + 2560 * (n_seg - 1))) <= 0.5
     corrected = sts_time(sfd_index, result, drift=word, n_seg=n_seg) - 64 * arrival
     uncorrected = sts_time(sfd_index, result, drift=0, n_seg=n_seg) - 64 * arrival
     assert abs(corrected) <= FIT_BOUND + 2
@@ -175,10 +185,13 @@ def test_fail_rules():
     truth = 64 * (frame.sfd_offset + 4.25)
 
     assert not sts_check(result, ts_sts, truth).fail
+    assert sts_check(result, ts_sts, truth, counter_ok=False).fail
+    assert sts_check(result, ts_sts, truth, counter_ok=False).diff == 0
     assert not sts_check(result, ts_sts, truth - 30).fail
     assert sts_check(result, ts_sts, truth - 40).fail
     assert not sts_check(result, ts_sts, truth - 40, tol=50).fail
     assert sts_check(result, ts_sts, truth, min_quality=result.quality + 1).fail
+    assert not sts_check(result, ts_sts, truth, min_quality=result.quality).fail
     assert sts_check(result, ts_sts, truth, ts_valid=False).fail
     assert sts_check(result, ts_sts, truth, fp_offset=64 * 57).fail
     assert not sts_check(result, ts_sts, truth, fp_offset=64 * 56).fail

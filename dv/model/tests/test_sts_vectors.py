@@ -6,6 +6,7 @@ import importlib.util
 from pathlib import Path
 
 import numpy as np
+import pytest
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
 from mub_model import sts
@@ -113,8 +114,10 @@ def test_rx_record_and_result(tmp_path):
     assert result["found"] == "1"
     assert int(result["energy"]) == energy
     # path at 2.5 samples, peak half a sample later, SFD index on sample 2
-    offset = int(result["peak_lag"]) + int(result["delta64"]) / 64
+    offset = int(result["peak_lag"]) + int(result["delta"]) / 64
     assert abs(offset - 1.0) < 6 / 64
+    assert int(result["ts_sts"]) == 64 * (sfd_index + int(result["peak_lag"])) + int(
+        result["delta"]) - 32
 
 
 def test_attack_frame(tmp_path):
@@ -145,3 +148,45 @@ def test_frames_after_the_first(tmp_path):
     assert (info["v0"], info["v3"], info["next_v3"]) == ("0x00000001", "0x00000160", "0x00000180")
     frame = transmit_sts(bytes.fromhex(key), int(v, 16) + 3 * 32, 16, 2)
     assert np.array_equal(np.loadtxt(tmp_path / "dac.txt", dtype=np.int64), frame.iq)
+
+
+def spec_result(rows, energy, thresh, floor):
+    """First path, peak, fraction and quality from the lag rows, by the unit description."""
+    lags = [row[0] for row in rows]
+    power = [row[1] ** 2 + row[2] ** 2 for row in rows]
+    energy = max(energy, 1)
+    over = [8 * p > thresh * energy and p >= max(power) >> floor for p in power]
+    if not any(over):
+        return None
+    first = over.index(True)
+    peak = next((i for i in range(first, 63) if power[i] >= power[i + 1]), 62)
+    mag = [max(abs(re), abs(im)) + 3 * min(abs(re), abs(im)) // 8 for _, re, im, _ in rows]
+    delta = 0
+    if peak > 0:
+        u = mag[peak + 1] - mag[peak - 1]
+        w = mag[peak] - min(mag[peak - 1], mag[peak + 1])
+        if w > 0:
+            delta = (1 if u > 0 else -1 if u < 0 else 0) * min(32, (32 * abs(u) + w // 2) // w)
+
+    def log2(x):
+        e = x.bit_length() - 1
+        return 8 * e + (8 * x >> e) - 8
+
+    quality = min(255, max(0, log2(power[peak]) - log2(energy)))
+    return lags[first], lags[peak], delta, quality
+
+
+@pytest.mark.parametrize("seed,snr,seg", [(1, None, 0), (2, 0.0, 1), (3, -10.0, 2), (4, 20.0, 0)])
+def test_rx_result_against_unit_description(tmp_path, seed, snr, seg):
+    argv = ["rx", "--seg", str(seg), "--delay", str(1.0 + seed * 0.37), "--seed", str(seed),
+            "--out", str(tmp_path)]
+    if snr is not None:
+        argv += ["--snr", str(snr)]
+    assert sts_model_vectors.main(argv) == 0
+    rows = [tuple(int(x) for x in line.split())
+            for line in (tmp_path / "corr.txt").read_text().splitlines()]
+    result = dict(line.split("=") for line in (tmp_path / "result.txt").read_text().split())
+    expected = spec_result(rows, int(result["energy"]), 128, 4)
+    assert expected is not None and result["found"] == "1"
+    assert (int(result["first_lag"]), int(result["peak_lag"]), int(result["delta"]),
+            int(result["quality"])) == expected
