@@ -25,6 +25,8 @@
 #define MUB_REG_RX_COUNTS               0x038u
 #define MUB_REG_RX_TS_LO                0x03Cu
 #define MUB_REG_RX_TS_HI                0x040u
+#define MUB_REG_RX_STS                  0x044u
+#define MUB_REG_RX_STS_CTR              0x048u
 #define MUB_REG_TXS_INFO                0x050u
 #define MUB_REG_TXS_TIME_LO             0x054u
 #define MUB_REG_TXS_TIME_HI             0x058u
@@ -41,13 +43,28 @@
 #define MUB_REG_ACT_ANT_DELAY           0x0A8u
 #define MUB_REG_ACT_LISTEN_TIMEOUT      0x0ACu
 #define MUB_REG_ACT_TURNAROUND          0x0B0u
+#define MUB_REG_ACT_STS_TX_CTR          0x0B4u
+#define MUB_REG_ACT_STS_RX_CTR          0x0B8u
 #define MUB_REG_DET_THRESHOLD           0x0C0u
 #define MUB_REG_FP_CTRL                 0x0C4u
 #define MUB_REG_AGC_CTRL                0x0C8u
+#define MUB_REG_STS_CTRL                0x0CCu
 #define MUB_REG_CIR_CTRL                0x0D0u
 #define MUB_REG_CIR_RE                  0x0D4u
 #define MUB_REG_CIR_IM                  0x0D8u
 #define MUB_REG_CIR_INFO                0x0DCu
+#define MUB_REG_STS_KEY0                0x100u
+#define MUB_REG_STS_KEY1                0x104u
+#define MUB_REG_STS_KEY2                0x108u
+#define MUB_REG_STS_KEY3                0x10Cu
+#define MUB_REG_STS_TX_V0               0x110u
+#define MUB_REG_STS_TX_V1               0x114u
+#define MUB_REG_STS_TX_V2               0x118u
+#define MUB_REG_STS_TX_V3               0x11Cu
+#define MUB_REG_STS_RX_V0               0x120u
+#define MUB_REG_STS_RX_V1               0x124u
+#define MUB_REG_STS_RX_V2               0x128u
+#define MUB_REG_STS_RX_V3               0x12Cu
 
 #define MUB_ID_VALUE                    0x4D554201u
 
@@ -90,6 +107,8 @@
 #define MUB_STATUS_RF_TX_EN_MASK        0x00100000u
 #define MUB_STATUS_RF_RX_EN_SHIFT       21u
 #define MUB_STATUS_RF_RX_EN_MASK        0x00200000u
+#define MUB_STATUS_STS_READY_SHIFT      22u
+#define MUB_STATUS_STS_READY_MASK       0x00400000u
 
 /* STATUS.STATE values */
 #define MUB_STATE_IDLE                  0u
@@ -135,6 +154,10 @@
 #define MUB_ERROR_RX_DROPPED_MASK       0x00000004u
 #define MUB_ERROR_RX_CUT_SHIFT          3u
 #define MUB_ERROR_RX_CUT_MASK           0x00000008u
+#define MUB_ERROR_STS_KEY_SHIFT         4u
+#define MUB_ERROR_STS_KEY_MASK          0x00000010u
+#define MUB_ERROR_STS_LIMIT_SHIFT       5u
+#define MUB_ERROR_STS_LIMIT_MASK        0x00000020u
 
 /* -----------------------------------------------------------------------------
  * Upper time words (TIME_HI, TIME_LOAD_HI, TX_TIME_HI, COMMIT_TIME_HI,
@@ -159,6 +182,22 @@
 #define MUB_RX_TS_INVALID_MASK          0x00000100u
 #define MUB_RX_TS_FP_OFFSET_SHIFT       16u
 #define MUB_RX_TS_FP_OFFSET_MASK        0xFFFF0000u
+
+/* -----------------------------------------------------------------------------
+ * RX_STS, RX_STS_CTR, ACT_STS_TX_CTR and ACT_STS_RX_CTR
+ * ----------------------------------------------------------------------------- */
+/* DIFF is signed, in 1/64 sample. */
+#define MUB_RX_STS_DIFF_SHIFT           0u
+#define MUB_RX_STS_DIFF_MASK            0x00000FFFu
+#define MUB_RX_STS_QUALITY_SHIFT        16u
+#define MUB_RX_STS_QUALITY_MASK         0x00FF0000u
+#define MUB_RX_STS_FAIL_SHIFT           24u
+#define MUB_RX_STS_FAIL_MASK            0x01000000u
+
+#define MUB_RX_STS_CTR_SHIFT            0u
+#define MUB_RX_STS_CTR_MASK             0xFFFFFFFFu
+#define MUB_ACT_STS_CTR_SHIFT           0u
+#define MUB_ACT_STS_CTR_MASK            0xFFFFFFFFu
 
 /* -----------------------------------------------------------------------------
  * TXS_INFO
@@ -190,6 +229,10 @@
 #define MUB_FRAME_CFG_RATE_MASK         0x00000007u
 #define MUB_FRAME_CFG_MHR_LEN_SHIFT     4u
 #define MUB_FRAME_CFG_MHR_LEN_MASK      0x000001F0u
+#define MUB_FRAME_CFG_STS_MODE_SHIFT    12u
+#define MUB_FRAME_CFG_STS_MODE_MASK     0x00001000u
+#define MUB_FRAME_CFG_STS_SEG_SHIFT     13u
+#define MUB_FRAME_CFG_STS_SEG_MASK      0x00006000u
 #define MUB_FRAME_CFG_N_REP_SHIFT       16u
 #define MUB_FRAME_CFG_N_REP_MASK        0x00FF0000u
 #define MUB_FRAME_CFG_N_CIR_SHIFT       24u
@@ -217,6 +260,9 @@
 #define MUB_TURNAROUND_DELAY_SHIFT      0u
 #define MUB_TURNAROUND_DELAY_MASK       0x00FFFFFFu
 
+/* STS_KEYi, STS_TX_Vi and STS_RX_Vi hold bytes 4i to 4i + 3 of their value,
+ * byte 4i in bits 31:24, so word 3 of a counter value holds V[31:0]. */
+
 /* Limits of the frame settings; a write that leaves a field outside them
  * ends with PSLVERR and changes nothing. N_REP must also be at least
  * N_CIR + MUB_LIMIT_N_REP_MARGIN, and N_CIR even. */
@@ -229,6 +275,7 @@
 #define MUB_LIMIT_N_REP_MARGIN          8u
 #define MUB_LIMIT_CARRIER_RATIO2_MIN    6u
 #define MUB_LIMIT_CARRIER_RATIO2_MAX    16u
+#define MUB_LIMIT_STS_SEG_MAX           2u
 
 /* -----------------------------------------------------------------------------
  * Live settings
@@ -249,6 +296,15 @@
 #define MUB_AGC_BLANK_MASK              0x003F0000u
 #define MUB_AGC_GAIN_MANUAL_SHIFT       24u
 #define MUB_AGC_GAIN_MANUAL_MASK        0x3F000000u
+
+#define MUB_STS_CTRL_THRESH_SHIFT       0u
+#define MUB_STS_CTRL_THRESH_MASK        0x000000FFu
+#define MUB_STS_CTRL_MIN_QUAL_SHIFT     8u
+#define MUB_STS_CTRL_MIN_QUAL_MASK      0x0000FF00u
+#define MUB_STS_CTRL_TOL_SHIFT          16u
+#define MUB_STS_CTRL_TOL_MASK           0x07FF0000u
+#define MUB_STS_CTRL_FLOOR_SHIFT        28u
+#define MUB_STS_CTRL_FLOOR_MASK         0x70000000u
 
 /* -----------------------------------------------------------------------------
  * Channel estimate readout

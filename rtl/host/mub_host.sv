@@ -35,6 +35,16 @@ module mub_host
     input  mub_rx_evt_s  i_rx_evt,
     input  mub_ts_s      i_ts,
 
+    // STS keys, settings and results
+    output mub_sts_key_s  o_sts_tx,
+    output mub_sts_key_s  o_sts_rx,
+    output mub_sts_ctrl_s o_sts_ctrl,
+    // Only the pass flag of a check result is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mub_sts_res_s  i_sts_res,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  mub_rx_sts_s   i_rx_sts,
+
     // Channel estimate readout
     output mub_cir_req_s o_cir_req,
     input  mub_cir_rsp_s i_cir_rsp,
@@ -49,6 +59,21 @@ module mub_host
   // Internal signals
   // ===========================================================================
   mub_cfg_s                     shadow;
+  mub_sts_bank_s                sts_shadow;
+  mub_sts_key_s                 sts_tx;
+  mub_sts_key_s                 sts_rx;
+  logic                         sts_ready;
+  logic                         tx_advance;
+  logic            [       1:0] tx_seg;
+  logic                         tx_sts_key;
+  logic                         tx_sts_limit;
+  logic                         rx_result;
+  logic                         rx_advance;
+  logic                         rx_sts_key;
+  logic                         rx_sts_limit;
+  logic                         rx_ok_r;
+  logic                         rx_ready_r;
+  logic            [       1:0] rx_seg_r;
   mub_cfg_s                     cfg;
   mub_host_times_s              times;
   mub_host_cmd_s                cmd;
@@ -110,10 +135,13 @@ module mub_host
       .i_acq_evt  (i_acq_evt),
       .i_rx_evt   (i_rx_evt),
       .i_ts       (i_ts),
+      .i_rx_sts   (i_rx_sts),
       .i_cir_rsp  (i_cir_rsp),
       .o_cir_req  (o_cir_req),
       .o_shadow   (shadow),
+      .o_sts_shadow(sts_shadow),
       .o_live     (o_live),
+      .o_sts_ctrl (o_sts_ctrl),
       .o_times    (times),
       .o_cmd      (cmd)
   );
@@ -125,6 +153,7 @@ module mub_host
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_shadow     (shadow),
+      .i_sts_shadow (sts_shadow),
       .i_commit     (cmd.commit),
       .i_commit_at  (cmd.commit_at),
       .i_commit_time(times.commit_time),
@@ -132,13 +161,44 @@ module mub_host
       .i_frame_busy (frame_busy),
       .i_tx_accept  (tx_accept),
       .i_acquired   (i_acq_evt.acquired),
+      .i_tx_advance (tx_advance),
+      .i_tx_seg     (tx_seg),
+      .i_rx_advance (rx_advance),
+      .i_rx_seg     (rx_seg_r),
       .o_cfg        (cfg),
+      .o_sts_tx     (sts_tx),
+      .o_sts_rx     (sts_rx),
+      .o_sts_ready  (sts_ready),
       .o_pending    (pending),
       .o_timed      (timed),
       .o_apply      (apply)
   );
 
-  assign o_cfg = cfg;
+  assign o_cfg    = cfg;
+  assign o_sts_tx = sts_tx;
+  assign o_sts_rx = sts_rx;
+
+  // ===========================================================================
+  // STS receive results
+  // ===========================================================================
+  // The receive path takes the key and counter at the acquisition
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_ok_r    <= 1'b0;
+      rx_ready_r <= 1'b0;
+      rx_seg_r   <= '0;
+    end else if (i_acq_evt.acquired) begin
+      rx_ok_r    <= sts_rx.ok;
+      rx_ready_r <= sts_ready;
+      rx_seg_r   <= cfg.sts_seg;
+    end
+  end
+
+  // A result that meets the abort of its frame is dropped with the frame
+  assign rx_result    = i_sts_res.valid && !o_rx_cmd.abort;
+  assign rx_advance   = rx_result && !i_sts_res.fail;
+  assign rx_sts_key   = rx_result && !rx_ok_r && !rx_ready_r;
+  assign rx_sts_limit = rx_result && !rx_ok_r && rx_ready_r;
 
   // ===========================================================================
   // Sequencer
@@ -152,6 +212,8 @@ module mub_host
       .i_sidx       (sidx_r),
       .i_cfg        (cfg),
       .i_apply      (apply),
+      .i_sts_tx_ok  (sts_tx.ok),
+      .i_sts_ready  (sts_ready),
       .o_tx_cmd     (o_tx_cmd),
       .i_tx_stat    (i_tx_stat),
       .o_rx_cmd     (o_rx_cmd),
@@ -166,7 +228,11 @@ module mub_host
       .o_txs_rec    (txs_rec),
       .o_rx_timeout (rx_timeout),
       .o_abort      (abort),
-      .o_cmd_ignored(cmd_ignored)
+      .o_cmd_ignored(cmd_ignored),
+      .o_tx_advance (tx_advance),
+      .o_tx_seg     (tx_seg),
+      .o_sts_key    (tx_sts_key),
+      .o_sts_limit  (tx_sts_limit)
   );
 
   // ===========================================================================
@@ -194,6 +260,8 @@ module mub_host
     evt.aborted      = abort;
     evt.txs_overflow = txs_overflow;
     evt.cmd_ignored  = cmd_ignored;
+    evt.sts_key      = tx_sts_key || rx_sts_key;
+    evt.sts_limit    = tx_sts_limit || rx_sts_limit;
 
     view.state       = state;
     view.pending     = pending;
@@ -203,6 +271,9 @@ module mub_host
     view.rf_rx_en    = rf_rx_en;
     view.txs_head    = txs_head;
     view.active      = cfg;
+    view.sts_ready   = sts_ready;
+    view.sts_tx_ctr  = sts_tx.v[STS_CTR_W-1:0];
+    view.sts_rx_ctr  = sts_rx.v[STS_CTR_W-1:0];
   end
 
   // ===========================================================================
@@ -229,5 +300,8 @@ module mub_host
   a_one_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state == SEQ_RX_FRAME) |-> !i_tx_stat.busy);
+  // A check result never meets the start of the next frame
+  a_sts_result_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sts_res.valid |-> !i_acq_evt.acquired);
 
 endmodule

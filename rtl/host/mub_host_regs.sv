@@ -34,11 +34,14 @@ module mub_host_regs
     input mub_rx_evt_s                 i_rx_evt,
     /* verilator lint_on UNUSEDSIGNAL */
     input mub_ts_s                     i_ts,
+    input mub_rx_sts_s                 i_rx_sts,
     input mub_cir_rsp_s                i_cir_rsp,
 
     output mub_cir_req_s    o_cir_req,
     output mub_cfg_s        o_shadow,
+    output mub_sts_bank_s   o_sts_shadow,
     output mub_live_s       o_live,
+    output mub_sts_ctrl_s   o_sts_ctrl,
     output mub_host_times_s o_times,
     output mub_host_cmd_s   o_cmd
 );
@@ -81,15 +84,18 @@ module mub_host_regs
     addr_writable = 1'b0;
     case (addr)
       REG_ID, REG_STATUS, REG_TIME_LO, REG_TIME_HI, REG_RX_TS_LO, REG_RX_TS_HI,
-      REG_TXS_INFO, REG_TXS_TIME_LO, REG_TXS_TIME_HI, REG_TXS_ANT_TIME_LO,
-      REG_TXS_ANT_TIME_HI, REG_ACT_FRAME_CFG, REG_ACT_RF_CFG, REG_ACT_ANT_DELAY,
-      REG_ACT_LISTEN_TIMEOUT, REG_ACT_TURNAROUND, REG_CIR_RE, REG_CIR_IM, REG_CIR_INFO:
+      REG_RX_STS, REG_RX_STS_CTR, REG_TXS_INFO, REG_TXS_TIME_LO, REG_TXS_TIME_HI,
+      REG_TXS_ANT_TIME_LO, REG_TXS_ANT_TIME_HI, REG_ACT_FRAME_CFG, REG_ACT_RF_CFG,
+      REG_ACT_ANT_DELAY, REG_ACT_LISTEN_TIMEOUT, REG_ACT_TURNAROUND, REG_ACT_STS_TX_CTR,
+      REG_ACT_STS_RX_CTR, REG_CIR_RE, REG_CIR_IM, REG_CIR_INFO:
       addr_writable = 1'b0;
       REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERROR, REG_TIME_LOAD_LO,
       REG_TIME_LOAD_HI, REG_TX_TIME_LO, REG_TX_TIME_HI, REG_COMMIT_TIME_LO,
       REG_COMMIT_TIME_HI, REG_RX_COUNTS, REG_TXS_POP, REG_FRAME_CFG, REG_RF_CFG,
       REG_ANT_DELAY, REG_LISTEN_TIMEOUT, REG_TURNAROUND, REG_DET_THRESHOLD,
-      REG_FP_CTRL, REG_AGC_CTRL, REG_CIR_CTRL:
+      REG_FP_CTRL, REG_AGC_CTRL, REG_STS_CTRL, REG_CIR_CTRL, REG_STS_KEY0, REG_STS_KEY1,
+      REG_STS_KEY2, REG_STS_KEY3, REG_STS_TX_V0, REG_STS_TX_V1, REG_STS_TX_V2, REG_STS_TX_V3,
+      REG_STS_RX_V0, REG_STS_RX_V1, REG_STS_RX_V2, REG_STS_RX_V3:
       addr_writable = 1'b1;
       default: addr_valid = 1'b0;
     endcase
@@ -137,6 +143,7 @@ module mub_host_regs
   logic [31:0] det_threshold_r;
   logic [31:0] fp_ctrl_r;
   logic [31:0] agc_ctrl_r;
+  logic [31:0] sts_ctrl_r;
   logic [31:0] time_load_lo_r;
   logic [31:0] time_load_hi_r;
   logic [31:0] tx_time_lo_r;
@@ -150,6 +157,8 @@ module mub_host_regs
   localparam bit [31:0] MHR_LEN_MASK = field_mask(FRAME_CFG_MHR_LEN_LSB, FRAME_CFG_MHR_LEN_W);
   localparam bit [31:0] N_REP_MASK = field_mask(FRAME_CFG_N_REP_LSB, FRAME_CFG_N_REP_W);
   localparam bit [31:0] N_CIR_MASK = field_mask(FRAME_CFG_N_CIR_LSB, FRAME_CFG_N_CIR_W);
+  localparam bit [31:0] STS_MODE_MASK = 32'd1 << FRAME_CFG_STS_MODE_BIT;
+  localparam bit [31:0] STS_SEG_MASK = field_mask(FRAME_CFG_STS_SEG_LSB, FRAME_CFG_STS_SEG_W);
   localparam bit [31:0] RATIO_MASK = field_mask(RF_CFG_CARRIER_RATIO2_LSB, RF_CFG_CARRIER_RATIO2_W);
   localparam bit [31:0] RF_FLAGS_MASK = (32'd1 << RF_CFG_ANT_SEL_BIT)
     | (32'd1 << RF_CFG_RX_CONTINUOUS_BIT) | (32'd1 << RF_CFG_RX_REARM_BIT)
@@ -160,13 +169,19 @@ module mub_host_regs
   localparam bit [31:0] TARGET_MASK = field_mask(AGC_TARGET_LSB, AGC_TARGET_W);
   localparam bit [31:0] BLANK_MASK = field_mask(AGC_BLANK_LSB, AGC_BLANK_W);
   localparam bit [31:0] GAIN_MASK = field_mask(AGC_GAIN_MANUAL_LSB, AGC_GAIN_MANUAL_W);
+  localparam bit [31:0] THRESH_MASK = field_mask(STS_CTRL_THRESH_LSB, STS_CTRL_THRESH_W);
+  localparam bit [31:0] MIN_QUAL_MASK = field_mask(STS_CTRL_MIN_QUAL_LSB, STS_CTRL_MIN_QUAL_W);
+  localparam bit [31:0] TOL_MASK = field_mask(STS_CTRL_TOL_LSB, STS_CTRL_TOL_W);
+  localparam bit [31:0] FLOOR_MASK = field_mask(STS_CTRL_FLOOR_LSB, STS_CTRL_FLOOR_W);
 
-  localparam bit [31:0] FRAME_CFG_MASK = RATE_MASK | MHR_LEN_MASK | N_REP_MASK | N_CIR_MASK;
+  localparam bit [31:0] FRAME_CFG_MASK = RATE_MASK | MHR_LEN_MASK | N_REP_MASK | N_CIR_MASK
+    | STS_MODE_MASK | STS_SEG_MASK;
   localparam bit [31:0] RF_CFG_MASK = RF_FLAGS_MASK | RATIO_MASK;
   localparam bit [31:0] TURN_MASK = field_mask(TURNAROUND_DELAY_LSB, TURNAROUND_DELAY_W);
   localparam bit [31:0] DET_MASK = field_mask(DET_THRESHOLD_LSB, DET_THRESHOLD_W);
   localparam bit [31:0] FP_CTRL_MASK = FACTOR_MASK | WINDOW_MASK;
   localparam bit [31:0] AGC_CTRL_MASK = ENABLE_MASK | TARGET_MASK | BLANK_MASK | GAIN_MASK;
+  localparam bit [31:0] STS_CTRL_MASK = THRESH_MASK | MIN_QUAL_MASK | TOL_MASK | FLOOR_MASK;
   localparam bit [31:0] HI_MASK = field_mask(TIME_HI_LSB, TIME_HI_W);
   localparam bit [31:0] IRQ_MASK = field_mask(0, IRQ_BITS);
 
@@ -179,6 +194,9 @@ module mub_host_regs
   localparam logic [31:0] AGC_CTRL_RST =
     (32'(RST_AGC_ENABLE) << AGC_ENABLE_BIT) | (32'(RST_AGC_TARGET) << AGC_TARGET_LSB) |
     (32'(RST_AGC_BLANK) << AGC_BLANK_LSB) | (32'(RST_GAIN_MANUAL) << AGC_GAIN_MANUAL_LSB);
+  localparam logic [31:0] STS_CTRL_RST =
+    (32'(RST_STS_THRESH) << STS_CTRL_THRESH_LSB) | (32'(RST_STS_MIN_QUAL) << STS_CTRL_MIN_QUAL_LSB) |
+    (32'(RST_STS_TOL) << STS_CTRL_TOL_LSB) | (32'(RST_STS_FLOOR) << STS_CTRL_FLOOR_LSB);
 
   // ===========================================================================
   // Frame setting limits
@@ -190,11 +208,13 @@ module mub_host_regs
 
   function automatic logic frame_cfg_in_range(
       input logic [FRAME_CFG_RATE_W-1:0] rate, input logic [FRAME_CFG_MHR_LEN_W-1:0] mhr_len,
-      input logic [FRAME_CFG_N_REP_W-1:0] n_rep, input logic [FRAME_CFG_N_CIR_W-1:0] n_cir);
+      input logic [FRAME_CFG_N_REP_W-1:0] n_rep, input logic [FRAME_CFG_N_CIR_W-1:0] n_cir,
+      input logic [FRAME_CFG_STS_SEG_W-1:0] sts_seg);
     return (int'(rate) <= LIMIT_RATE_MAX) && (int'(mhr_len) <= LIMIT_MHR_LEN_MAX)
       && (int'(n_rep) >= LIMIT_N_REP_MIN) && (int'(n_rep) <= LIMIT_N_REP_MAX)
       && (int'(n_cir) >= LIMIT_N_CIR_MIN) && (int'(n_cir) <= LIMIT_N_CIR_MAX) && !n_cir[0]
-      && (int'(n_rep) >= int'(n_cir) + LIMIT_N_REP_MARGIN);
+      && (int'(n_rep) >= int'(n_cir) + LIMIT_N_REP_MARGIN)
+      && (int'(sts_seg) <= LIMIT_STS_SEG_MAX);
   endfunction
 
   function automatic logic ratio_in_range(input logic [RF_CFG_CARRIER_RATIO2_W-1:0] ratio2);
@@ -210,7 +230,8 @@ module mub_host_regs
       frame_cfg_merged[FRAME_CFG_RATE_LSB+:FRAME_CFG_RATE_W],
       frame_cfg_merged[FRAME_CFG_MHR_LEN_LSB+:FRAME_CFG_MHR_LEN_W],
       frame_cfg_merged[FRAME_CFG_N_REP_LSB+:FRAME_CFG_N_REP_W],
-      frame_cfg_merged[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W]
+      frame_cfg_merged[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W],
+      frame_cfg_merged[FRAME_CFG_STS_SEG_LSB+:FRAME_CFG_STS_SEG_W]
   )) || (rf_cfg_wr && !ratio_in_range(
       rf_cfg_merged[RF_CFG_CARRIER_RATIO2_LSB+:RF_CFG_CARRIER_RATIO2_W]
   ));
@@ -225,6 +246,7 @@ module mub_host_regs
       det_threshold_r  <= 32'(RST_DET_THRESHOLD);
       fp_ctrl_r        <= FP_CTRL_RST;
       agc_ctrl_r       <= AGC_CTRL_RST;
+      sts_ctrl_r       <= STS_CTRL_RST;
       time_load_lo_r   <= 32'd0;
       time_load_hi_r   <= 32'd0;
       tx_time_lo_r     <= 32'd0;
@@ -243,6 +265,7 @@ module mub_host_regs
         det_threshold_r <= merge(det_threshold_r, strb_mask & DET_MASK, i_pwdata);
         REG_FP_CTRL: fp_ctrl_r <= merge(fp_ctrl_r, strb_mask & FP_CTRL_MASK, i_pwdata);
         REG_AGC_CTRL: agc_ctrl_r <= merge(agc_ctrl_r, strb_mask & AGC_CTRL_MASK, i_pwdata);
+        REG_STS_CTRL: sts_ctrl_r <= merge(sts_ctrl_r, strb_mask & STS_CTRL_MASK, i_pwdata);
         REG_TIME_LOAD_LO: time_load_lo_r <= merge(time_load_lo_r, strb_mask, i_pwdata);
         REG_TIME_LOAD_HI: time_load_hi_r <= merge(time_load_hi_r, strb_mask & HI_MASK, i_pwdata);
         REG_TX_TIME_LO: tx_time_lo_r <= merge(tx_time_lo_r, strb_mask, i_pwdata);
@@ -265,6 +288,8 @@ module mub_host_regs
     o_shadow.mhr_len          = frame_cfg_r[FRAME_CFG_MHR_LEN_LSB+:FRAME_CFG_MHR_LEN_W];
     o_shadow.n_rep            = frame_cfg_r[FRAME_CFG_N_REP_LSB+:FRAME_CFG_N_REP_W];
     o_shadow.n_cir            = frame_cfg_r[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W];
+    o_shadow.sts_mode         = frame_cfg_r[FRAME_CFG_STS_MODE_BIT];
+    o_shadow.sts_seg          = frame_cfg_r[FRAME_CFG_STS_SEG_LSB+:FRAME_CFG_STS_SEG_W];
     o_shadow.ant_sel          = rf_cfg_r[RF_CFG_ANT_SEL_BIT];
     o_shadow.carrier_ratio2   = rf_cfg_r[RF_CFG_CARRIER_RATIO2_LSB+:RF_CFG_CARRIER_RATIO2_W];
     o_shadow.rx_continuous    = rf_cfg_r[RF_CFG_RX_CONTINUOUS_BIT];
@@ -283,9 +308,77 @@ module mub_host_regs
     o_live.agc_blank          = agc_ctrl_r[AGC_BLANK_LSB+:AGC_BLANK_W];
     o_live.gain_manual        = agc_ctrl_r[AGC_GAIN_MANUAL_LSB+:AGC_GAIN_MANUAL_W];
 
+    o_sts_ctrl.thresh         = sts_ctrl_r[STS_CTRL_THRESH_LSB+:STS_CTRL_THRESH_W];
+    o_sts_ctrl.floor_shift    = sts_ctrl_r[STS_CTRL_FLOOR_LSB+:STS_CTRL_FLOOR_W];
+    o_sts_ctrl.tol            = sts_ctrl_r[STS_CTRL_TOL_LSB+:STS_CTRL_TOL_W];
+    o_sts_ctrl.min_qual       = sts_ctrl_r[STS_CTRL_MIN_QUAL_LSB+:STS_CTRL_MIN_QUAL_W];
+
     o_times.time_load         = {time_load_hi_r[TIME_HI_W-1:0], time_load_lo_r[31:6]};
     o_times.tx_time           = {tx_time_hi_r[TIME_HI_W-1:0], tx_time_lo_r[31:6]};
     o_times.commit_time       = {commit_time_hi_r[TIME_HI_W-1:0], commit_time_lo_r[31:6]};
+  end
+
+  // ===========================================================================
+  // STS key and counter values
+  // ===========================================================================
+  logic [STS_WORDS-1:0][31:0] key_words_r;
+  logic [STS_WORDS-1:0][31:0] tx_v_words_r;
+  logic [STS_WORDS-1:0][31:0] rx_v_words_r;
+  logic                       key_wr;
+  logic                       tx_v_wr;
+  logic                       rx_v_wr;
+  logic                       key_flag_r;
+  logic                       tx_v_flag_r;
+  logic                       rx_v_flag_r;
+  logic                       commit_request;
+  logic [$clog2(STS_WORDS)-1:0] sts_word;
+
+  assign sts_word = addr[2+:$clog2(STS_WORDS)];
+  assign key_wr = wr_en && (addr[11:4] == REG_STS_KEY0[11:4]);
+  assign tx_v_wr = wr_en && (addr[11:4] == REG_STS_TX_V0[11:4]);
+  assign rx_v_wr = wr_en && (addr[11:4] == REG_STS_RX_V0[11:4]);
+  assign commit_request = o_cmd.commit || o_cmd.commit_at;
+
+  // Word 0 holds bytes 0 to 3, so it lands in the top bits of the value
+  function automatic logic [AES_W-1:0] value_of(input logic [STS_WORDS-1:0][31:0] words);
+    logic [AES_W-1:0] value;
+    for (int i = 0; i < STS_WORDS; i++) value[AES_W-1-32*i-:32] = words[i];
+    return value;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_words_r  <= '0;
+      tx_v_words_r <= '0;
+      rx_v_words_r <= '0;
+      key_flag_r   <= 1'b0;
+      tx_v_flag_r  <= 1'b0;
+      rx_v_flag_r  <= 1'b0;
+    end else begin
+      if (key_wr) key_words_r[sts_word] <= merge(key_words_r[sts_word], strb_mask, i_pwdata);
+      if (tx_v_wr) tx_v_words_r[sts_word] <= merge(tx_v_words_r[sts_word], strb_mask, i_pwdata);
+      if (rx_v_wr) rx_v_words_r[sts_word] <= merge(rx_v_words_r[sts_word], strb_mask, i_pwdata);
+
+      // A write sets its flag whatever its strobes, a commit request hands the flags on
+      if (commit_request) begin
+        key_flag_r  <= 1'b0;
+        tx_v_flag_r <= 1'b0;
+        rx_v_flag_r <= 1'b0;
+      end else begin
+        if (key_wr) key_flag_r <= 1'b1;
+        if (tx_v_wr) tx_v_flag_r <= 1'b1;
+        if (rx_v_wr) rx_v_flag_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_sts_shadow.key     = value_of(key_words_r);
+    o_sts_shadow.tx_v    = value_of(tx_v_words_r);
+    o_sts_shadow.rx_v    = value_of(rx_v_words_r);
+    o_sts_shadow.key_wr  = key_flag_r;
+    o_sts_shadow.tx_v_wr = tx_v_flag_r;
+    o_sts_shadow.rx_v_wr = rx_v_flag_r;
   end
 
   // ===========================================================================
@@ -304,6 +397,8 @@ module mub_host_regs
     error_set[ERROR_CMD_IGNORED_BIT] = i_evt.cmd_ignored;
     error_set[ERROR_RX_DROPPED_BIT] = i_rx_evt.dropped;
     error_set[ERROR_RX_CUT_BIT] = i_rx_evt.cut;
+    error_set[ERROR_STS_KEY_BIT] = i_evt.sts_key;
+    error_set[ERROR_STS_LIMIT_BIT] = i_evt.sts_limit;
 
     irq_set = '0;
     irq_set[IRQ_TX_DONE_BIT] = i_evt.tx_done;
@@ -345,6 +440,10 @@ module mub_host_regs
   logic [                  TIME_W-1:0] rx_ts_r;
   logic                                rx_ts_invalid_r;
   logic [       RX_TS_FP_OFFSET_W-1:0] rx_ts_offset_r;
+  logic [           RX_STS_DIFF_W-1:0] rx_sts_diff_r;
+  logic [        RX_STS_QUALITY_W-1:0] rx_sts_quality_r;
+  logic                                rx_sts_fail_r;
+  logic [            RX_STS_CTR_W-1:0] rx_sts_ctr_r;
 
   // Saturating count, restarted by a clear that lands with its event
   function automatic logic [7:0] count_next(input logic [7:0] count, input logic event_in,
@@ -365,6 +464,10 @@ module mub_host_regs
       rx_ts_r         <= '0;
       rx_ts_invalid_r <= 1'b0;
       rx_ts_offset_r  <= '0;
+      rx_sts_diff_r    <= '0;
+      rx_sts_quality_r <= '0;
+      rx_sts_fail_r    <= 1'b0;
+      rx_sts_ctr_r     <= '0;
     end else begin
       frames_r <= count_next(
           frames_r, i_rx_evt.frame_done, counts_wr && i_pstrb[RX_COUNTS_FRAMES_LSB/8]
@@ -380,6 +483,12 @@ module mub_host_regs
         rx_ts_r         <= i_ts.ts;
         rx_ts_invalid_r <= i_ts.invalid;
         rx_ts_offset_r  <= i_ts.fp_offset;
+      end
+      if (i_rx_sts.valid) begin
+        rx_sts_diff_r    <= i_rx_sts.diff;
+        rx_sts_quality_r <= i_rx_sts.quality;
+        rx_sts_fail_r    <= i_rx_sts.fail;
+        rx_sts_ctr_r     <= i_rx_sts.ctr;
       end
     end
   end
@@ -474,6 +583,8 @@ module mub_host_regs
         word[FRAME_CFG_MHR_LEN_LSB+:FRAME_CFG_MHR_LEN_W] = bank.mhr_len;
         word[FRAME_CFG_N_REP_LSB+:FRAME_CFG_N_REP_W]     = bank.n_rep;
         word[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W]     = bank.n_cir;
+        word[FRAME_CFG_STS_MODE_BIT]                     = bank.sts_mode;
+        word[FRAME_CFG_STS_SEG_LSB+:FRAME_CFG_STS_SEG_W] = bank.sts_seg;
       end
       REG_RF_CFG: begin
         word[RF_CFG_ANT_SEL_BIT]                                 = bank.ant_sel;
@@ -501,6 +612,7 @@ module mub_host_regs
     status_word[STATUS_TXS_COUNT_LSB+:STATUS_TXS_COUNT_W] = i_view.txs_count;
     status_word[STATUS_RF_TX_EN_BIT]                      = i_view.rf_tx_en;
     status_word[STATUS_RF_RX_EN_BIT]                      = i_view.rf_rx_en;
+    status_word[STATUS_STS_READY_BIT]                     = i_view.sts_ready;
 
     txs_info_word                                         = '0;
     txs_info_word[TXS_VALID_BIT]                          = (i_view.txs_count != 4'd0);
@@ -538,6 +650,16 @@ module mub_host_regs
         rdata[RX_TS_INVALID_BIT]                      = rx_ts_invalid_r;
         rdata[RX_TS_FP_OFFSET_LSB+:RX_TS_FP_OFFSET_W] = rx_ts_offset_r;
       end
+      REG_RX_STS: begin
+        rdata                                       = '0;
+        rdata[RX_STS_DIFF_LSB+:RX_STS_DIFF_W]       = rx_sts_diff_r;
+        rdata[RX_STS_QUALITY_LSB+:RX_STS_QUALITY_W] = rx_sts_quality_r;
+        rdata[RX_STS_FAIL_BIT]                      = rx_sts_fail_r;
+      end
+      REG_RX_STS_CTR: begin
+        rdata                                   = '0;
+        rdata[RX_STS_CTR_LSB+:RX_STS_CTR_W]     = rx_sts_ctr_r;
+      end
       REG_TXS_INFO:           rdata = txs_info_word;
       REG_TXS_TIME_LO:        rdata = txs_time[31:0];
       REG_TXS_TIME_HI:        rdata = 32'(txs_time[TIME_W-1:32]);
@@ -553,9 +675,22 @@ module mub_host_regs
       REG_ACT_ANT_DELAY:      rdata = bank_word(i_view.active, REG_ANT_DELAY);
       REG_ACT_LISTEN_TIMEOUT: rdata = bank_word(i_view.active, REG_LISTEN_TIMEOUT);
       REG_ACT_TURNAROUND:     rdata = bank_word(i_view.active, REG_TURNAROUND);
+      REG_ACT_STS_TX_CTR: begin
+        rdata                                   = '0;
+        rdata[ACT_STS_CTR_LSB+:ACT_STS_CTR_W]   = i_view.sts_tx_ctr;
+      end
+      REG_ACT_STS_RX_CTR: begin
+        rdata                                   = '0;
+        rdata[ACT_STS_CTR_LSB+:ACT_STS_CTR_W]   = i_view.sts_rx_ctr;
+      end
       REG_DET_THRESHOLD:      rdata = det_threshold_r;
       REG_FP_CTRL:            rdata = fp_ctrl_r;
       REG_AGC_CTRL:           rdata = agc_ctrl_r;
+      REG_STS_CTRL:           rdata = sts_ctrl_r;
+      REG_STS_TX_V0, REG_STS_TX_V1, REG_STS_TX_V2, REG_STS_TX_V3:
+      rdata = tx_v_words_r[sts_word];
+      REG_STS_RX_V0, REG_STS_RX_V1, REG_STS_RX_V2, REG_STS_RX_V3:
+      rdata = rx_v_words_r[sts_word];
       REG_CIR_CTRL:           rdata = 32'(cir_bin_r) << CIR_CTRL_BIN_LSB;
       REG_CIR_RE: begin
         rdata                       = '0;
@@ -590,7 +725,7 @@ module mub_host_regs
   assert property (@(posedge i_clk) o_pslverr |-> !wr_en);
   a_frame_cfg_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_cfg_in_range(
-      o_shadow.rate, o_shadow.mhr_len, o_shadow.n_rep, o_shadow.n_cir
+      o_shadow.rate, o_shadow.mhr_len, o_shadow.n_rep, o_shadow.n_cir, o_shadow.sts_seg
   ));
   a_cir_wait_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,8 @@ module mub_host_seq
     input logic [SIDX_W-1:0] i_time_load,
     input logic [SIDX_W-1:0] i_sidx,
     input logic              i_apply,
+    input logic              i_sts_tx_ok,
+    input logic              i_sts_ready,
 
     // Shared structs carry fields that only other parts of the host use
     /* verilator lint_off UNUSEDSIGNAL */
@@ -36,7 +38,13 @@ module mub_host_seq
     output mub_txs_rec_s o_txs_rec,
     output logic         o_rx_timeout,
     output logic         o_abort,
-    output logic         o_cmd_ignored
+    output logic         o_cmd_ignored,
+
+    // STS start results
+    output logic       o_tx_advance,
+    output logic [1:0] o_tx_seg,
+    output logic       o_sts_key,
+    output logic       o_sts_limit
 );
 
   // ===========================================================================
@@ -77,6 +85,16 @@ module mub_host_seq
   logic           [       7:0] frame_gen_r;
   logic                        frame_ant_r;
   logic           [      15:0] frame_ant_delay_r;
+  logic                        frame_sts_r;
+  logic           [SIDX_W-1:0] drop_sfd_sidx_r;
+  logic           [       7:0] drop_gen_r;
+  logic                        drop_ant_r;
+  logic           [      15:0] drop_ant_delay_r;
+  logic                        drop_sts_r;
+  logic                        start_sts_r;
+  logic           [       1:0] start_seg_r;
+  logic                        start_ok_r;
+  logic                        start_ready_r;
   logic           [      10:0] octets_r;
   logic           [      10:0] octets_nxt;
   logic           [      31:0] listen_left_r;
@@ -172,9 +190,10 @@ module mub_host_seq
     end
 
     case (state_r)
+      // An STS frame holds no packet, so it is never dropped
       SEQ_TX_WAIT: begin
         if (wait_late) begin
-          tx_cmd_nxt.drop = 1'b1;
+          tx_cmd_nxt.drop = !frame_sts_r;
           reply_nxt       = REPLY_DROP_LATE;
           state_nxt       = SEQ_IDLE;
         end else if (wait_go) begin
@@ -301,7 +320,7 @@ module mub_host_seq
       state_nxt    = i_cfg.rx_rearm ? SEQ_REARM : SEQ_IDLE;
       case (state_r)
         SEQ_TX_WAIT: begin
-          tx_cmd_nxt.drop = 1'b1;
+          tx_cmd_nxt.drop = !frame_sts_r;
           reply_nxt       = REPLY_DROP_ABORT;
         end
         SEQ_TX_SEND: begin
@@ -336,6 +355,16 @@ module mub_host_seq
       frame_gen_r       <= '0;
       frame_ant_r       <= 1'b0;
       frame_ant_delay_r <= '0;
+      frame_sts_r       <= 1'b0;
+      drop_sfd_sidx_r   <= '0;
+      drop_gen_r        <= '0;
+      drop_ant_r        <= 1'b0;
+      drop_ant_delay_r  <= '0;
+      drop_sts_r        <= 1'b0;
+      start_sts_r       <= 1'b0;
+      start_seg_r       <= '0;
+      start_ok_r        <= 1'b0;
+      start_ready_r     <= 1'b0;
       octets_r          <= '0;
       listen_left_r     <= '0;
       turnaround_left_r <= '0;
@@ -360,6 +389,24 @@ module mub_host_seq
         frame_gen_r       <= i_cfg.gen;
         frame_ant_r       <= i_cfg.ant_sel;
         frame_ant_delay_r <= i_cfg.ant_sel ? i_cfg.ant_delay1 : i_cfg.ant_delay0;
+        frame_sts_r       <= i_cfg.sts_mode;
+      end
+
+      // A command accepted in the clock after a drop must not reach the drop's record
+      if ((reply_nxt == REPLY_DROP_LATE) || (reply_nxt == REPLY_DROP_ABORT)) begin
+        drop_sfd_sidx_r  <= sfd_sidx_r;
+        drop_gen_r       <= frame_gen_r;
+        drop_ant_r       <= frame_ant_r;
+        drop_ant_delay_r <= frame_ant_delay_r;
+        drop_sts_r       <= frame_sts_r;
+      end
+
+      // The transmit path takes the key and counter in the start clock
+      if (tx_cmd_r.start) begin
+        start_sts_r   <= i_cfg.sts_mode;
+        start_seg_r   <= i_cfg.sts_seg;
+        start_ok_r    <= i_sts_tx_ok;
+        start_ready_r <= i_sts_ready;
       end
     end
   end
@@ -383,15 +430,32 @@ module mub_host_seq
   assign o_abort = i_cmd.abort_all;
 
   // TX status record
+  logic              rec_drop;
+  logic              rec_sts;
+  logic [SIDX_W-1:0] rec_sfd_sidx;
+  logic [      15:0] rec_ant_delay;
+
+  assign rec_drop = (reply_due_r == REPLY_DROP_LATE) || (reply_due_r == REPLY_DROP_ABORT);
+  assign rec_sts = rec_drop ? drop_sts_r : frame_sts_r;
+  assign rec_sfd_sidx = rec_drop ? drop_sfd_sidx_r : sfd_sidx_r;
+  assign rec_ant_delay = rec_drop ? drop_ant_delay_r : frame_ant_delay_r;
+
   always_comb begin
     o_txs_push         = push_nxt;
     o_txs_rec.result   = push_result;
-    o_txs_rec.ant      = frame_ant_r;
-    o_txs_rec.gen      = frame_gen_r;
-    o_txs_rec.octets   = push_octets;
-    o_txs_rec.sfd_sidx = sfd_sidx_r;
-    o_txs_rec.ant_time = {sfd_sidx_r, 6'd0} + TIME_W'(frame_ant_delay_r);
+    o_txs_rec.ant      = rec_drop ? drop_ant_r : frame_ant_r;
+    o_txs_rec.gen      = rec_drop ? drop_gen_r : frame_gen_r;
+    o_txs_rec.octets   = rec_sts ? '0 : push_octets;
+    o_txs_rec.sfd_sidx = rec_sfd_sidx;
+    o_txs_rec.ant_time = {rec_sfd_sidx, 6'd0} + TIME_W'(rec_ant_delay);
   end
+
+  // STS start results: a start that may use its counter has used its blocks,
+  // whatever ends the frame later
+  assign o_tx_advance = result_now && start_sts_r && (i_tx_stat.result == TXR_OK);
+  assign o_tx_seg     = start_seg_r;
+  assign o_sts_key    = result_now && start_sts_r && !start_ok_r && !start_ready_r;
+  assign o_sts_limit  = result_now && start_sts_r && !start_ok_r && start_ready_r;
 
   // ===========================================================================
   // Assertions
@@ -411,5 +475,10 @@ module mub_host_seq
   // verilog_format: on
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r <= SEQ_REARM);
+  a_sts_no_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_cmd.drop |-> !i_cfg.sts_mode);
+  a_sts_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_now && start_sts_r && !start_ok_r |-> i_tx_stat.result != TXR_OK);
 
 endmodule

@@ -26,6 +26,8 @@ package mub_reg_pkg;
   localparam logic [11:0] REG_RX_COUNTS = 12'h038;
   localparam logic [11:0] REG_RX_TS_LO = 12'h03C;
   localparam logic [11:0] REG_RX_TS_HI = 12'h040;
+  localparam logic [11:0] REG_RX_STS = 12'h044;
+  localparam logic [11:0] REG_RX_STS_CTR = 12'h048;
   localparam logic [11:0] REG_TXS_INFO = 12'h050;
   localparam logic [11:0] REG_TXS_TIME_LO = 12'h054;
   localparam logic [11:0] REG_TXS_TIME_HI = 12'h058;
@@ -42,13 +44,28 @@ package mub_reg_pkg;
   localparam logic [11:0] REG_ACT_ANT_DELAY = 12'h0A8;
   localparam logic [11:0] REG_ACT_LISTEN_TIMEOUT = 12'h0AC;
   localparam logic [11:0] REG_ACT_TURNAROUND = 12'h0B0;
+  localparam logic [11:0] REG_ACT_STS_TX_CTR = 12'h0B4;
+  localparam logic [11:0] REG_ACT_STS_RX_CTR = 12'h0B8;
   localparam logic [11:0] REG_DET_THRESHOLD = 12'h0C0;
   localparam logic [11:0] REG_FP_CTRL = 12'h0C4;
   localparam logic [11:0] REG_AGC_CTRL = 12'h0C8;
+  localparam logic [11:0] REG_STS_CTRL = 12'h0CC;
   localparam logic [11:0] REG_CIR_CTRL = 12'h0D0;
   localparam logic [11:0] REG_CIR_RE = 12'h0D4;
   localparam logic [11:0] REG_CIR_IM = 12'h0D8;
   localparam logic [11:0] REG_CIR_INFO = 12'h0DC;
+  localparam logic [11:0] REG_STS_KEY0 = 12'h100;
+  localparam logic [11:0] REG_STS_KEY1 = 12'h104;
+  localparam logic [11:0] REG_STS_KEY2 = 12'h108;
+  localparam logic [11:0] REG_STS_KEY3 = 12'h10C;
+  localparam logic [11:0] REG_STS_TX_V0 = 12'h110;
+  localparam logic [11:0] REG_STS_TX_V1 = 12'h114;
+  localparam logic [11:0] REG_STS_TX_V2 = 12'h118;
+  localparam logic [11:0] REG_STS_TX_V3 = 12'h11C;
+  localparam logic [11:0] REG_STS_RX_V0 = 12'h120;
+  localparam logic [11:0] REG_STS_RX_V1 = 12'h124;
+  localparam logic [11:0] REG_STS_RX_V2 = 12'h128;
+  localparam logic [11:0] REG_STS_RX_V3 = 12'h12C;
 
   localparam logic [31:0] ID_VALUE = 32'h4D55_4201;
 
@@ -77,6 +94,7 @@ package mub_reg_pkg;
   localparam int STATUS_TXS_COUNT_W = 4;
   localparam int STATUS_RF_TX_EN_BIT = 20;
   localparam int STATUS_RF_RX_EN_BIT = 21;
+  localparam int STATUS_STS_READY_BIT = 22;
 
   // IRQ_STATUS and IRQ_ENABLE
   localparam int IRQ_TX_DONE_BIT = 0;
@@ -96,7 +114,9 @@ package mub_reg_pkg;
   localparam int ERROR_CMD_IGNORED_BIT = 1;
   localparam int ERROR_RX_DROPPED_BIT = 2;
   localparam int ERROR_RX_CUT_BIT = 3;
-  localparam int ERROR_BITS = 4;
+  localparam int ERROR_STS_KEY_BIT = 4;
+  localparam int ERROR_STS_LIMIT_BIT = 5;
+  localparam int ERROR_BITS = 6;
 
   // Upper time words (TIME_HI, TIME_LOAD_HI, TX_TIME_HI, COMMIT_TIME_HI, TXS_*_HI)
   localparam int TIME_HI_LSB = 0;
@@ -117,6 +137,21 @@ package mub_reg_pkg;
   localparam int RX_TS_FP_OFFSET_LSB = 16;
   localparam int RX_TS_FP_OFFSET_W = 16;
 
+  // RX_STS
+  localparam int RX_STS_DIFF_LSB = 0;
+  localparam int RX_STS_DIFF_W = 12;
+  localparam int RX_STS_QUALITY_LSB = 16;
+  localparam int RX_STS_QUALITY_W = 8;
+  localparam int RX_STS_FAIL_BIT = 24;
+
+  // RX_STS_CTR
+  localparam int RX_STS_CTR_LSB = 0;
+  localparam int RX_STS_CTR_W = 32;
+
+  // ACT_STS_TX_CTR and ACT_STS_RX_CTR
+  localparam int ACT_STS_CTR_LSB = 0;
+  localparam int ACT_STS_CTR_W = 32;
+
   // TXS_INFO
   localparam int TXS_VALID_BIT = 0;
   localparam int TXS_RESULT_LSB = 1;
@@ -134,6 +169,9 @@ package mub_reg_pkg;
   localparam int FRAME_CFG_RATE_W = 3;
   localparam int FRAME_CFG_MHR_LEN_LSB = 4;
   localparam int FRAME_CFG_MHR_LEN_W = 5;
+  localparam int FRAME_CFG_STS_MODE_BIT = 12;
+  localparam int FRAME_CFG_STS_SEG_LSB = 13;
+  localparam int FRAME_CFG_STS_SEG_W = 2;
   localparam int FRAME_CFG_N_REP_LSB = 16;
   localparam int FRAME_CFG_N_REP_W = 8;
   localparam int FRAME_CFG_N_CIR_LSB = 24;
@@ -180,6 +218,16 @@ package mub_reg_pkg;
   localparam int AGC_GAIN_MANUAL_LSB = 24;
   localparam int AGC_GAIN_MANUAL_W = 6;
 
+  // STS_CTRL
+  localparam int STS_CTRL_THRESH_LSB = 0;
+  localparam int STS_CTRL_THRESH_W = 8;
+  localparam int STS_CTRL_MIN_QUAL_LSB = 8;
+  localparam int STS_CTRL_MIN_QUAL_W = 8;
+  localparam int STS_CTRL_TOL_LSB = 16;
+  localparam int STS_CTRL_TOL_W = 11;
+  localparam int STS_CTRL_FLOOR_LSB = 28;
+  localparam int STS_CTRL_FLOOR_W = 3;
+
   // CIR_CTRL
   localparam int CIR_CTRL_BIN_LSB = 0;
   localparam int CIR_CTRL_BIN_W = 10;
@@ -209,6 +257,7 @@ package mub_reg_pkg;
   localparam int LIMIT_N_REP_MARGIN = 8;
   localparam int LIMIT_CARRIER_RATIO2_MIN = 6;
   localparam int LIMIT_CARRIER_RATIO2_MAX = 16;
+  localparam int LIMIT_STS_SEG_MAX = 2;
 
   function automatic logic [31:0] field_mask(input int lsb, input int width);
     return ((32'd1 << width) - 32'd1) << lsb;
@@ -229,6 +278,10 @@ package mub_reg_pkg;
   localparam logic [7:0] RST_AGC_TARGET = 8'd128;
   localparam logic [5:0] RST_AGC_BLANK = 6'd32;
   localparam logic [5:0] RST_GAIN_MANUAL = 6'd32;
+  localparam logic [7:0] RST_STS_THRESH = 8'h80;
+  localparam logic [7:0] RST_STS_MIN_QUAL = 8'h20;
+  localparam logic [10:0] RST_STS_TOL = 11'h020;
+  localparam logic [2:0] RST_STS_FLOOR = 3'd4;
 
   localparam mub_cfg_s RST_BANK = '{
       gen: 8'd0,
@@ -275,6 +328,21 @@ package mub_reg_pkg;
 
   localparam int TXS_DEPTH = 8;
 
+  // ---------------------------------------------------------------------------
+  // STS key and counter values of one bank, with their written flags
+  // ---------------------------------------------------------------------------
+  // Values as the generators take them, byte 0 in bits 127:120
+  typedef struct packed {
+    logic [AES_W-1:0] key;
+    logic [AES_W-1:0] tx_v;
+    logic [AES_W-1:0] rx_v;
+    logic             key_wr;
+    logic             tx_v_wr;
+    logic             rx_v_wr;
+  } mub_sts_bank_s;
+
+  localparam int STS_WORDS = AES_W / 32;
+
   typedef struct packed {
     mub_txs_result_e   result;
     logic              ant;
@@ -315,6 +383,8 @@ package mub_reg_pkg;
     logic aborted;
     logic txs_overflow;
     logic cmd_ignored;
+    logic sts_key;
+    logic sts_limit;
   } mub_host_evt_s;
 
   // Read-only values seen through the register port
@@ -327,6 +397,9 @@ package mub_reg_pkg;
     logic         rf_rx_en;
     mub_txs_rec_s txs_head;
     mub_cfg_s     active;
+    logic         sts_ready;
+    logic [31:0]  sts_tx_ctr;
+    logic [31:0]  sts_rx_ctr;
   } mub_host_view_s;
 
 endpackage

@@ -41,6 +41,11 @@ module tb_host;
   mub_ts_s                   ts = '0;
   mub_cir_req_s              cir_req;
   mub_cir_rsp_s              cir_rsp = '0;
+  mub_sts_key_s              sts_tx;
+  mub_sts_key_s              sts_rx;
+  mub_sts_ctrl_s             sts_ctrl;
+  mub_sts_res_s              sts_res = '0;
+  mub_rx_sts_s               rx_sts = '0;
   logic                      ant_sel;
   logic                      rf_tx_en;
   logic                      rf_rx_en;
@@ -70,6 +75,11 @@ module tb_host;
       .i_acq_evt (acq_evt),
       .i_rx_evt  (rx_evt),
       .i_ts      (ts),
+      .o_sts_tx  (sts_tx),
+      .o_sts_rx  (sts_rx),
+      .o_sts_ctrl(sts_ctrl),
+      .i_sts_res (sts_res),
+      .i_rx_sts  (rx_sts),
       .o_cir_req (cir_req),
       .i_cir_rsp (cir_rsp),
       .o_ant_sel (ant_sel),
@@ -150,6 +160,35 @@ module tb_host;
     apb(1'b1, addr, data, strb, rdata, err, access_clock);
     check(err == expect_err, $sformatf(
           "write 0x%03h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+  endtask
+
+  // Two writes with the shortest APB spacing, access phases in clocks a and a + 2
+  task automatic wr_pair(input logic [11:0] addr0, input logic [31:0] data0,
+                         input logic [11:0] addr1, input logic [31:0] data1, output int a);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr0;
+    pwdata  = data0;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, "first write of a pair");
+    a = cyc;
+    @(negedge clk);
+    penable = 1'b0;
+    paddr   = addr1;
+    pwdata  = data1;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr && cyc == a + 2, "second write of a pair");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
   endtask
 
   // Write returning its access clock
@@ -290,6 +329,7 @@ module tb_host;
   bit tx_bad_len = 1'b0;
   int tx_done_clock = -1;
   bit tx_model_busy = 1'b0;
+  int tx_sts_starts = 0;
 
   always @(posedge clk) begin
     tx_stat.result_valid <= 1'b0;
@@ -300,7 +340,20 @@ module tb_host;
       tx_model_busy = 1'b0;
       tx_stat.busy <= 1'b0;
     end else begin
-      if (tx_cmd.start) begin
+      if (tx_cmd.start && cfg.sts_mode) begin
+        // An STS start takes no packet and is refused without its counter
+        tx_sts_starts++;
+        tx_stat.result_valid <= 1'b1;
+        tx_stat.octets       <= 11'd0;
+        if (!sts_tx.ok) begin
+          tx_stat.result <= TXR_BAD_LEN;
+        end else begin
+          tx_stat.result <= TXR_OK;
+          tx_model_busy = 1'b1;
+          tx_done_clock = cyc + tx_frame_clocks;
+          tx_stat.busy <= 1'b1;
+        end
+      end else if (tx_cmd.start) begin
         tx_stat.result_valid <= 1'b1;
         tx_stat.octets       <= 11'(tx_octets);
         if (tx_packets == 0) begin
@@ -317,6 +370,7 @@ module tb_host;
         end
       end
       if (tx_cmd.drop) begin
+        check(!cfg.sts_mode, "tx_cmd.drop for an STS frame");
         tx_stat.result_valid <= 1'b1;
         tx_stat.result       <= (tx_packets == 0) ? TXR_NO_PACKET : TXR_DROPPED;
         tx_stat.octets       <= 11'(tx_octets);
@@ -439,6 +493,8 @@ module tb_host;
     b.ant_delay1       = 16'($urandom);
     b.listen_timeout   = 32'd0;
     b.turnaround_delay = 24'($urandom_range(0, 50));
+    b.sts_mode         = 1'b0;
+    b.sts_seg          = 2'($urandom_range(0, 2));
     return b;
   endfunction
 
@@ -456,7 +512,8 @@ module tb_host;
       && c.ant_delay1 == b.ant_delay1 && c.listen_timeout == b.listen_timeout
       && c.carrier_ratio2 == b.carrier_ratio2 && c.rx_continuous == b.rx_continuous
       && c.rx_rearm == b.rx_rearm && c.turnaround_en == b.turnaround_en
-      && c.turnaround_delay == b.turnaround_delay;
+      && c.turnaround_delay == b.turnaround_delay && c.sts_mode == b.sts_mode
+      && c.sts_seg == b.sts_seg;
   endfunction
 
   // Boundary commit while idle, checked on o_cfg two clocks after the access
@@ -535,16 +592,17 @@ module tb_host;
     wr(A_TXS_POP, 32'd0);
   endtask
 
+  // The generation is the active one unless the frame's is given
   task automatic expect_txs(input int result, input longint dac_time, input int octets,
-                            input string what);
+                            input string what, input int gen = -1);
     txs_rec_t r;
     longint   delay;
     read_txs(r);
+    if (gen < 0) gen = int'(cfg.gen);
     delay = bank_model.ant_sel ? longint'(bank_model.ant_delay1) : longint'(bank_model.ant_delay0);
     check(r.valid == 1, {what, ": no TX status record"});
     check(r.result == result, $sformatf("%s: result %0d, expected %0d", what, r.result, result));
-    check(r.gen == int'(cfg.gen), $sformatf("%s: generation %0d, expected %0d", what, r.gen, cfg.gen
-          ));
+    check(r.gen == gen, $sformatf("%s: generation %0d, expected %0d", what, r.gen, gen));
     check(r.ant == int'(bank_model.ant_sel), {what, ": antenna port"});
     check(r.octets == octets, $sformatf("%s: octets %0d, expected %0d", what, r.octets, octets));
     check(r.dac_time == dac_time, $sformatf(
@@ -566,7 +624,7 @@ module tb_host;
 
   task automatic clear_status();
     wr(A_IRQ_STATUS, 32'h3FF);
-    wr(A_ERROR, 32'hF);
+    wr(A_ERROR, 32'h3F);
   endtask
 
   task automatic bit_check(input logic [11:0] addr, input int bit_index, input bit expected,
@@ -634,7 +692,7 @@ module tb_host;
     longint           t1;
     int               a;
     int               d;
-    logic      [11:0] unmapped [13];
+    logic      [11:0] unmapped [14];
 
     $display("test_regs");
 
@@ -707,21 +765,22 @@ module tb_host;
 
     // Unmapped addresses
     unmapped = '{
-        12'h044,
-        12'h048,
         12'h04C,
         12'h068,
         12'h07C,
         12'h094,
         12'h09C,
-        12'h0B4,
         12'h0BC,
-        12'h0CC,
-        12'h100,
+        12'h0E0,
+        12'h0FC,
+        12'h130,
+        12'h13C,
+        12'h140,
+        12'h200,
         12'h800,
         12'hFFC
     };
-    for (int i = 0; i < 13; i++) begin
+    for (int i = 0; i < 14; i++) begin
       rd(unmapped[i], data, 1'b1);
       wr(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
     end
@@ -1643,6 +1702,21 @@ module tb_host;
     end
     clear_status();
 
+    // A TX command in the clock after a late drop leaves the late frame its record
+    clear_logs();
+    tx_packets = 2;
+    tx_time = (time_of(cyc) - 192 * 700 + TIME_MOD) % TIME_MOD;
+    set_tx_time(tx_time);
+    wr_pair(A_CMD, C_TX_START_AT, A_CMD, C_TX_START, a);
+    expected = (((time_of(a + 3) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) % TIME_MOD;
+    to_clock(a + 4);
+    check(drop_clocks.size() == 1 && drop_clocks[0] == a + 2 && start_clocks.size() == 1
+            && start_clocks[0] == a + 3, "late drop, then a start accepted in the drop clock");
+    expect_txs(R_LATE, tx_time & 40'hFF_FFFF_FFC0, tx_octets, "late frame before a new command");
+    to_clock(a + 4 + tx_frame_clocks);
+    expect_txs(R_SENT, expected, tx_octets, "command accepted in the clock of a late drop");
+    clear_status();
+
     // Header error ends a continuous frame and listening resumes
     bank.rx_continuous = 1'b1;
     commit_now(bank);
@@ -2025,8 +2099,20 @@ module tb_host;
     limit_case(A_FRAME_CFG, frame_fields(3, 0, 28, 20), 4'hF, 1'b1, "N_rep 28 with N_cir 20");
     limit_case(A_FRAME_CFG, frame_fields(3, 0, 27, 20), 4'hF, 1'b0, "N_rep 27 with N_cir 20");
     limit_case(A_FRAME_CFG, frame_fields(3, 0, 17, 10), 4'hF, 1'b0, "N_rep 17 with N_cir 10");
-    limit_case(A_FRAME_CFG, 32'h8000_FE08 | frame_fields(3, 0, 16, 8), 4'hF, 1'b1,
+    limit_case(A_FRAME_CFG, 32'h8000_8E08 | frame_fields(3, 0, 16, 8), 4'hF, 1'b1,
                "reset fields with the unused bits set");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 8) | 32'h0000_5000, 4'hF, 1'b1,
+               "STS mode with STS_SEG 2");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 8) | 32'h0000_7000, 4'hF, 1'b0,
+               "STS mode with STS_SEG 3");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 8) | 32'h0000_6000, 4'hF, 1'b0,
+               "STS_SEG 3 without STS mode");
+    limit_case(A_FRAME_CFG, 32'h0000_7000, 4'b0010, 1'b0, "STS_SEG 3 alone");
+    limit_case(A_FRAME_CFG, 32'hFFFF_3FFF, 4'b0010, 1'b1,
+               "STS mode and STS_SEG 1 alone with the unused bits of the byte");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 8) | 32'h0000_6000, 4'b1101, 1'b1,
+               "STS_SEG 3 not strobed");
+    limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 8), 4'hF, 1'b1, "back to the reset fields");
     limit_case(A_RF_CFG, ratio_field(6), 4'hF, 1'b1, "carrier ratio field 6");
     limit_case(A_RF_CFG, ratio_field(5), 4'hF, 1'b0, "carrier ratio field 5");
     limit_case(A_RF_CFG, ratio_field(0), 4'hF, 1'b0, "carrier ratio field 0");
@@ -2082,7 +2168,7 @@ module tb_host;
             $urandom_range(0, 18),
             $urandom_range(0, 3) == 0 ? $urandom_range(0, 255) : $urandom_range(14, 130),
             $urandom_range(0, 3) == 0 ? $urandom_range(0, 127) : $urandom_range(0, 66)
-        ) | ($urandom & ~r.mask);
+        ) | ($urandom & ~r.mask) | (32'($urandom_range(0, 7)) << 12);
       end else begin
         value = (32'($urandom) & ~ratio_field(31)) | ratio_field($urandom_range(4, 18));
       end
@@ -2097,6 +2183,7 @@ module tb_host;
     check(
         cfg.rate == frame_model[2:0] && cfg.mhr_len == frame_model[8:4]
           && cfg.n_rep == frame_model[23:16] && cfg.n_cir == frame_model[30:24]
+          && cfg.sts_mode == frame_model[12] && cfg.sts_seg == frame_model[14:13]
           && cfg.ant_sel == rf_model[0] && cfg.carrier_ratio2 == rf_model[12:8]
           && cfg.rx_continuous == rf_model[16] && cfg.rx_rearm == rf_model[17]
           && cfg.turnaround_en == rf_model[18],
@@ -2329,6 +2416,520 @@ module tb_host;
   endtask
 
   // ===========================================================================
+  // Test: STS registers, key and counter banks, advances and STS frames
+  // ===========================================================================
+  localparam logic [127:0] FIPS_KEY = 128'h0001_0203_0405_0607_0809_0A0B_0C0D_0E0F;
+
+  function automatic logic [31:0] value_word(input logic [127:0] value, input int i);
+    return value[127-32*i-:32];
+  endfunction
+
+  function automatic logic [127:0] random_value(input logic [31:0] low);
+    return {32'($urandom), 32'($urandom), 32'($urandom), low};
+  endfunction
+
+  // Counter after one frame of 16 N_seg blocks
+  function automatic logic [127:0] stepped(input logic [127:0] v, input int seg);
+    longint low;
+    low = (longint'(v[31:0]) + 16 * (longint'(1) << seg)) % (longint'(1) << 32);
+    return {v[127:32], low[31:0]};
+  endfunction
+
+  // A frame may use V when STS_READY is set and V[31:0] + 16 N_seg <= FFFFFFFF
+  function automatic bit may_use(input bit ready, input logic [127:0] v, input int seg);
+    return ready && (longint'(v[31:0]) + 16 * (longint'(1) << seg) <= 64'hFFFF_FFFF);
+  endfunction
+
+  task automatic write_value(input logic [11:0] base, input logic [127:0] value);
+    for (int i = 0; i < 4; i++) wr(base + 12'(4 * i), value_word(value, i));
+  endtask
+
+  task automatic commit_idle(output int a);
+    wr_at(A_CMD, C_COMMIT, a);
+    to_clock(a + 2);
+  endtask
+
+  task automatic expect_ready(input bit ready, input string what);
+    bit_check(A_STATUS, S_STS_READY, ready, what);
+  endtask
+
+  task automatic expect_values(input logic [127:0] key, input logic [127:0] tx_v,
+                               input logic [127:0] rx_v, input string what);
+    check(sts_tx.key == key && sts_rx.key == key, $sformatf(
+          "%s: key 0x%032h / 0x%032h, expected 0x%032h", what, sts_tx.key, sts_rx.key, key));
+    check(sts_tx.v == tx_v, $sformatf("%s: TX_V 0x%032h, expected 0x%032h", what, sts_tx.v, tx_v));
+    check(sts_rx.v == rx_v, $sformatf("%s: RX_V 0x%032h, expected 0x%032h", what, sts_rx.v, rx_v));
+    rd_check(A_ACT_STS_TX_CTR, tx_v[31:0], {what, ": ACT_STS_TX_CTR"});
+    rd_check(A_ACT_STS_RX_CTR, rx_v[31:0], {what, ": ACT_STS_RX_CTR"});
+  endtask
+
+  task automatic sts_bank(input int seg, output tb_bank_t b);
+    b = reset_bank();
+    b.sts_mode = 1'b1;
+    b.sts_seg = 2'(seg);
+    commit_now(b);
+  endtask
+
+  // Immediate STS start: TX_V is taken in the start clock and advances at the end
+  // of the result clock when the frame may use it
+  task automatic sts_tx_frame(input int seg, input bit ready, input string what);
+    int           a;
+    int           s;
+    bit           ok;
+    longint       expected;
+    logic [127:0] prior;
+    logic [127:0] after;
+    prior = sts_tx.v;
+    ok = may_use(ready, prior, seg);
+    after = ok ? stepped(prior, seg) : prior;
+    tx_packets = 1;
+    clear_logs();
+    clear_status();
+    wr(A_IRQ_ENABLE, 32'd1 << I_ERROR);
+    wr_at(A_CMD, C_TX_START, a);
+    s = a + 1;
+    expected = (((time_of(s) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) % TIME_MOD;
+    to_clock(s);
+    check(tx_cmd.start && sts_tx.ok == ok && sts_tx.v == prior, $sformatf(
+          "%s: start clock, ok %0b expected %0b", what, sts_tx.ok, ok));
+    to_clock(s + 1);
+    check(tx_stat.result_valid && sts_tx.v == prior && !irq, {what, ": result clock"});
+    to_clock(s + 2);
+    check(sts_tx.v == after, $sformatf(
+          "%s: TX_V 0x%032h after the result, expected 0x%032h", what, sts_tx.v, after));
+    check(irq == !ok, {what, ": error interrupt after the result"});
+    to_clock(s + tx_frame_clocks + 2);
+    check(drop_clocks.size() == 0 && tx_packets == 1, {what, ": packet untouched"});
+    expect_txs(ok ? R_SENT : R_BAD_LEN, expected, 0, what);
+    bit_check(A_ERROR, E_STS_KEY, !ok && !ready, {what, ": ERROR.STS_KEY"});
+    bit_check(A_ERROR, E_STS_LIMIT, !ok && ready, {what, ": ERROR.STS_LIMIT"});
+    wr(A_IRQ_ENABLE, 32'h0);
+    clear_status();
+    tx_packets = 0;
+  endtask
+
+  // Receive frame of the active bank: acquisition in clock q, a check result
+  // in clock r, release after it
+  task automatic sts_rx_frame(input int seg, input bit ready, input bit fail, input string what);
+    int           q;
+    int           r;
+    bit           ok;
+    logic [127:0] prior;
+    logic [127:0] after;
+    prior = sts_rx.v;
+    ok = may_use(ready, prior, seg);
+    after = (ok && !fail) ? stepped(prior, seg) : prior;
+    clear_status();
+    wr(A_CMD, C_RX_START);
+    q = cyc + 2;
+    pulse_at(EV_ACQUIRED, q);
+    pulse(EV_SFD_FOUND);
+    r = cyc + 20;
+    to_clock(r);
+    sts_res.valid = 1'b1;
+    sts_res.fail  = fail || !ok;
+    sts_res.ctr   = prior[31:0];
+    #1;
+    check(sts_rx.v == prior, {what, ": RX_V in the result clock"});
+    @(negedge clk);
+    sts_res = '0;
+    check(sts_rx.v == after, $sformatf(
+          "%s: RX_V 0x%032h after the result, expected 0x%032h", what, sts_rx.v, after));
+    pulse(EV_RELEASED);
+    wait_clocks(2);
+    expect_state(ST_IDLE, {what, ": frame ends at the release"});
+    bit_check(A_ERROR, E_STS_KEY, !ok && !ready, {what, ": ERROR.STS_KEY"});
+    bit_check(A_ERROR, E_STS_LIMIT, !ok && ready, {what, ": ERROR.STS_LIMIT"});
+    clear_status();
+  endtask
+
+  // Delayed start whose start clock s lies lead clocks after its access clock a
+  task automatic delayed_at(input int lead, output int a, output int s, output longint tx_time);
+    int b;
+    int lane;
+    b = cyc + 8;
+    tx_time = (((time_of(b + lead) >> 6) + 3 * TX_LATENCY + 2048 * longint'(cfg.n_rep + SFD_PAIRS))
+               << 6) % TIME_MOD;
+    set_tx_time(tx_time);
+    wr_at(A_CMD, C_TX_START_AT, a);
+    check(a == b, "testbench access clock prediction");
+    delayed_target(tx_time, int'(cfg.n_rep), a, s, lane);
+    check(s == b + lead && lane == 0, "testbench start clock");
+  endtask
+
+  task automatic test_sts();
+    tb_bank_t        bank;
+    logic     [127:0] key;
+    logic     [127:0] tx_v;
+    logic     [127:0] rx_v;
+    logic     [127:0] next_v;
+    logic     [ 31:0] data;
+    logic     [ 31:0] value;
+    longint           tx_time;
+    longint           expected_time;
+    int               a;
+    int               b;
+    int               s;
+    int               seg;
+
+    $display("test_sts");
+
+    // Reset values
+    check(sts_tx == '0 && sts_rx == '0, "key outputs after reset");
+    check(sts_ctrl.thresh == 8'h80 && sts_ctrl.floor_shift == 3'd4 && sts_ctrl.tol == 11'h020
+            && sts_ctrl.min_qual == 8'h20, "o_sts_ctrl after reset");
+    expect_ready(1'b0, "STS_READY after reset");
+    rd_check(A_RX_STS, 32'h0, "RX_STS after reset");
+    rd_check(A_RX_STS_CTR, 32'h0, "RX_STS_CTR after reset");
+    rd_check(A_ACT_STS_TX_CTR, 32'h0, "ACT_STS_TX_CTR after reset");
+    rd_check(A_ACT_STS_RX_CTR, 32'h0, "ACT_STS_RX_CTR after reset");
+    for (int i = 0; i < 4; i++) rd_check(A_STS_KEY0 + 12'(4 * i), 32'h0, "key word after reset");
+
+    // STS_CTRL is live
+    value = 32'h7123_4567 & 32'h77FF_FFFF;
+    wr_at(A_STS_CTRL, 32'h7123_4567, a);
+    to_clock(a + 1);
+    check(sts_ctrl.thresh == value[7:0] && sts_ctrl.min_qual == value[15:8]
+            && sts_ctrl.tol == value[26:16] && sts_ctrl.floor_shift == value[30:28],
+          "o_sts_ctrl in the clock after the write");
+    rd_check(A_STS_CTRL, value, "STS_CTRL read back");
+    wr(A_STS_CTRL, 32'h4020_2080);
+
+    // Key words are write-only, no value reaches the active bank before a commit
+    key  = FIPS_KEY;
+    tx_v = random_value(32'h0000_1000);
+    rx_v = random_value(32'h0000_2000);
+    for (int i = 0; i < 4; i++) wr(A_STS_KEY0 + 12'(4 * i), value_word(key, i));
+    write_value(A_STS_TX_V0, tx_v);
+    write_value(A_STS_RX_V0, rx_v);
+    for (int i = 0; i < 4; i++) begin
+      rd_check(A_STS_KEY0 + 12'(4 * i), 32'h0, "key word reads zero");
+      rd_check(A_STS_TX_V0 + 12'(4 * i), value_word(tx_v, i), "TX_V word read back");
+      rd_check(A_STS_RX_V0 + 12'(4 * i), value_word(rx_v, i), "RX_V word read back");
+    end
+    check(sts_tx == '0 && sts_rx == '0, "shadow writes leave the active key and counters");
+    expect_ready(1'b0, "STS_READY before the commit");
+
+    // One commit loads all three, byte 0 of each word in bits 31:24
+    wr_at(A_CMD, C_COMMIT, a);
+    to_clock(a + 1);
+    check(sts_tx.key == '0 && !sts_tx.ok, "active key unchanged in the clock of the application");
+    to_clock(a + 2);
+    check(sts_tx.key == 128'h0001_0203_0405_0607_0809_0A0B_0C0D_0E0F,
+          "key word order, byte 0 in bits 127:120");
+    check(sts_tx.ok && sts_rx.ok, "ok with STS_READY and room");
+    expect_values(key, tx_v, rx_v, "first load");
+    expect_ready(1'b1, "STS_READY after loading all three");
+
+    // STS transmit frames advance TX_V by 16 N_seg, data frames do not
+    for (seg = 0; seg < 3; seg++) begin
+      sts_bank(seg, bank);
+      sts_tx_frame(seg, 1'b1, $sformatf("STS frame, STS_SEG %0d", seg));
+    end
+    next_v = sts_tx.v;
+    check(next_v == stepped(stepped(stepped(tx_v, 0), 1), 2), "TX_V after three STS frames");
+    check(sts_rx.v == rx_v, "RX_V untouched by transmit frames");
+    bank.sts_mode = 1'b0;
+    commit_now(bank);
+    tx_packets = 1;
+    wr_at(A_CMD, C_TX_START, a);
+    to_clock(a + tx_frame_clocks + 3);
+    expect_txs(R_SENT, (((time_of(a + 1) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6)
+               % TIME_MOD, tx_octets, "data frame in between");
+    check(sts_tx.v == next_v, "a data frame leaves TX_V");
+
+    // A commit without counter writes keeps the advanced values
+    commit_now(bank);
+    expect_values(key, next_v, rx_v, "commit without STS writes");
+
+    // A write with no strobes still marks its value, so the commit reloads it
+    wr(A_STS_TX_V0 + 12'h8, 32'hFFFF_FFFF, 4'b0000);
+    rd_check(A_STS_TX_V0 + 12'h8, value_word(tx_v, 2), "write without strobes changes no bit");
+    commit_idle(a);
+    expect_values(key, tx_v, rx_v, "reload after a write without strobes");
+
+    // Partial strobes merge into the shadow word
+    wr(A_STS_RX_V0 + 12'h4, 32'hA5A5_A5A5, 4'b0101);
+    rx_v[95:64] = (value_word(rx_v, 1) & 32'hFF00_FF00) | 32'h00A5_00A5;
+    rd_check(A_STS_RX_V0 + 12'h4, value_word(rx_v, 1), "RX_V1 under strobes 0101");
+    commit_idle(a);
+    expect_values(key, tx_v, rx_v, "load after a partial write");
+    expect_ready(1'b1, "STS_READY kept by a load of RX_V alone");
+
+    // Late and aborted delayed STS starts touch no packet and write 0 octets
+    sts_bank(1, bank);
+    tx_packets = 1;
+    clear_logs();
+    tx_time = (time_of(cyc) - 192 * 1000 + TIME_MOD) % TIME_MOD;
+    set_tx_time(tx_time);
+    wr_at(A_CMD, C_TX_START_AT, a);
+    to_clock(a + 4);
+    check(drop_clocks.size() == 0 && start_clocks.size() == 0, "late STS start: no drop, no start");
+    expect_txs(R_LATE, tx_time & 40'hFF_FFFF_FFC0, 0, "late STS start");
+    check(sts_tx.v == tx_v, "late STS start leaves TX_V");
+    clear_logs();
+    delayed_at(300, a, s, tx_time);
+    wr_at(A_CMD, C_ABORT, b);
+    to_clock(b + 3);
+    check(drop_clocks.size() == 0 && tx_abort_clocks.size() == 0 && rx_abort_clocks.size() == 1,
+          "abort of a waiting STS start: no drop");
+    expect_txs(R_ABORTED, tx_time, 0, "abort of a waiting STS start");
+    check(sts_tx.v == tx_v && tx_packets == 1, "aborted waiting STS start leaves TX_V");
+    clear_status();
+
+    // An STS frame aborted after its result has used its blocks
+    clear_logs();
+    tx_frame_clocks = 400;
+    wr_at(A_CMD, C_TX_START, a);
+    expected_time = (((time_of(a + 1) >> 6) + 3 * TX_LATENCY + 2048 * (16 + SFD_PAIRS)) << 6) %
+        TIME_MOD;
+    wait_clocks(30);
+    wr_at(A_CMD, C_ABORT, b);
+    to_clock(b + 3);
+    check(tx_abort_clocks.size() == 1 && drop_clocks.size() == 0, "abort of an STS frame");
+    expect_txs(R_ABORTED, expected_time, 0, "STS frame aborted while sending");
+    tx_v = stepped(tx_v, 1);
+    check(sts_tx.v == tx_v, "aborted STS frame keeps its advance");
+    tx_frame_clocks = TX_FRAME_CLOCKS;
+
+    // Abort in the start clock: the advance meets the application of a commit
+    for (int load = 0; load < 2; load++) begin
+      clear_logs();
+      delayed_at(40, a, s, tx_time);
+      next_v = random_value(32'h0100_0000 * (load + 1));
+      if (load) write_value(A_STS_TX_V0, next_v);
+      wr(A_CMD, C_COMMIT);
+      bit_check(A_STATUS, 4, 1'b1, "commit pending behind the delayed STS start");
+      to_clock(s - 2);
+      wr_at(A_CMD, C_ABORT, b);
+      check(b == s, "testbench access clock prediction");
+      to_clock(s + 1);
+      check(tx_stat.result_valid && tx_stat.result == TXR_OK, "result in the clock after the abort");
+      to_clock(s + 2);
+      tx_v = load ? next_v : stepped(tx_v, 1);
+      check(sts_tx.v == tx_v, $sformatf(
+            "advance with an application, load %0d: TX_V 0x%032h, expected 0x%032h", load,
+            sts_tx.v, tx_v));
+      to_clock(s + 4);
+      check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == s + 2,
+            "commit applied in the result clock");
+      expect_txs(R_ABORTED, tx_time, 0, "STS frame aborted in its start clock", int'(cfg.gen - 8'd1));
+    end
+
+    // A counter write and a read in the clock of an advance
+    delayed_at(30, a, s, tx_time);
+    to_clock(s - 1);
+    wr_at(A_STS_TX_V0 + 12'hC, 32'h0000_5000, b);
+    check(b == s + 1, "testbench access clock prediction");
+    to_clock(s + 2);
+    check(sts_tx.v == stepped(tx_v, 1), "advance with a write in its clock");
+    rd_check(A_STS_TX_V0 + 12'hC, 32'h0000_5000, "write in the clock of an advance");
+    to_clock(s + tx_frame_clocks + 2);
+    pop_txs();
+    tx_v = stepped(tx_v, 1);
+    delayed_at(30, a, s, tx_time);
+    to_clock(s - 1);
+    rd_at(A_ACT_STS_TX_CTR, data, b);
+    check(b == s + 1 && data == tx_v[31:0], "ACT_STS_TX_CTR in the clock of an advance");
+    to_clock(s + 2);
+    rd_check(A_ACT_STS_TX_CTR, stepped(tx_v, 1), "ACT_STS_TX_CTR after the advance");
+    to_clock(s + tx_frame_clocks + 2);
+    pop_txs();
+    tx_v = stepped(tx_v, 1);
+
+    // A commit request in the clock of an advance waits for the frame and loads
+    delayed_at(30, a, s, tx_time);
+    to_clock(s - 1);
+    wr_at(A_CMD, C_COMMIT, b);
+    check(b == s + 1, "testbench access clock prediction");
+    to_clock(s + 2);
+    check(sts_tx.v == stepped(tx_v, 1), "advance with a commit request in its clock");
+    to_clock(s + tx_frame_clocks + 3);
+    tx_v = {tx_v[127:32], 32'h0000_5000};
+    check(sts_tx.v == tx_v, "request made in the clock of an advance loads the written value");
+    pop_txs();
+
+    // A replacing request keeps the written flags of the one it replaces
+    bank.sts_mode = 1'b0;
+    commit_now(bank);
+    tx_frame_clocks = 300;
+    tx_packets = 1;
+    wr_at(A_CMD, C_TX_START, a);
+    next_v = random_value(32'h0000_7000);
+    write_value(A_STS_TX_V0, next_v);
+    wr(A_CMD, C_COMMIT);
+    bank.rate = 3'd1;
+    write_shadow(bank);
+    wr(A_CMD, C_COMMIT);
+    to_clock(a + 1 + tx_frame_clocks + 3);
+    check(cfg.rate == 3'd1 && sts_tx.v == next_v, "replacing request keeps the TX_V load");
+    bank_model = bank;
+    tx_v = next_v;
+    tx_frame_clocks = TX_FRAME_CLOCKS;
+    pop_txs();
+
+    // Counter limit on transmit: the last frame that fits, then a refusal
+    for (seg = 0; seg < 3; seg++) begin
+      sts_bank(seg, bank);
+      tx_v = {tx_v[127:32], 32'hFFFF_FFFF - 32'(16 << seg)};
+      write_value(A_STS_TX_V0, tx_v);
+      commit_idle(a);
+      check(sts_tx.ok, $sformatf("STS_SEG %0d: ok with V[31:0] + 16 N_seg = FFFFFFFF", seg));
+      sts_tx_frame(seg, 1'b1, $sformatf("last frame below the limit, STS_SEG %0d", seg));
+      check(!sts_tx.ok && sts_tx.v[31:0] == 32'hFFFF_FFFF, "no room after the last frame");
+      sts_tx_frame(seg, 1'b1, $sformatf("frame past the limit, STS_SEG %0d", seg));
+      tx_v = {tx_v[127:32], 32'hFFFF_FFFF - 32'(16 << seg) + 32'd1};
+      write_value(A_STS_TX_V0, tx_v);
+      commit_idle(a);
+      check(!sts_tx.ok, $sformatf("STS_SEG %0d: no room one block past the limit", seg));
+    end
+
+    // Room depends on the active STS_SEG
+    tx_v = {tx_v[127:32], 32'hFFFF_FFDF};
+    rx_v = {rx_v[127:32], 32'hFFFF_FFBF};
+    write_value(A_STS_TX_V0, tx_v);
+    write_value(A_STS_RX_V0, rx_v);
+    for (seg = 0; seg < 3; seg++) begin
+      sts_bank(seg, bank);
+      check(sts_tx.ok == may_use(1'b1, tx_v, seg) && sts_rx.ok == may_use(1'b1, rx_v, seg),
+            $sformatf("room for STS_SEG %0d", seg));
+    end
+
+    // Receive results advance RX_V only when they pass
+    tx_v = random_value(32'h0000_9000);
+    rx_v = random_value(32'h0000_3000);
+    write_value(A_STS_TX_V0, tx_v);
+    write_value(A_STS_RX_V0, rx_v);
+    commit_idle(a);
+    for (seg = 0; seg < 3; seg++) begin
+      sts_bank(seg, bank);
+      sts_rx_frame(seg, 1'b1, 1'b0, $sformatf("passing STS frame, STS_SEG %0d", seg));
+      sts_rx_frame(seg, 1'b1, 1'b1, $sformatf("failing STS frame, STS_SEG %0d", seg));
+    end
+    rx_v = {rx_v[127:32], 32'hFFFF_FFC0};
+    write_value(A_STS_RX_V0, rx_v);
+    commit_idle(a);
+    sts_rx_frame(2, 1'b1, 1'b0, "receive frame past the limit");
+    check(sts_tx.v == tx_v, "receive frames leave TX_V");
+
+    // A result in the clock of rx_cmd.abort is discarded
+    rx_v = sts_rx.v;
+    wr(A_STS_RX_V0 + 12'hC, 32'h0000_4000);
+    commit_idle(a);
+    rx_v = {rx_v[127:32], 32'h0000_4000};
+    wr(A_CMD, C_RX_START);
+    pulse(EV_ACQUIRED);
+    pulse(EV_SFD_FOUND);
+    clear_logs();
+    wr_at(A_CMD, C_ABORT, b);
+    to_clock(b + 1);
+    sts_res.valid = 1'b1;
+    sts_res.fail  = 1'b0;
+    #1;
+    check(rx_cmd.abort, "testbench: result in the clock of rx_cmd.abort");
+    @(negedge clk);
+    sts_res = '0;
+    check(sts_rx.v == rx_v, "result in the clock of rx_cmd.abort does not advance RX_V");
+
+    // TX start during an STS receive frame, in the clock of its SFD
+    wr(A_CMD, C_RX_START);
+    pulse(EV_ACQUIRED);
+    clear_logs();
+    tx_v = sts_tx.v;
+    fork
+      wr_at(A_CMD, C_TX_START, a);
+      pulse_at(EV_SFD_FOUND, cyc + 3);
+    join
+    to_clock(a + 3);
+    check(start_clocks.size() == 1 && start_clocks[0] == a + 1 && rx_abort_clocks.size() == 1
+            && rx_abort_clocks[0] == a + 1, "TX start with the SFD of a receive frame");
+    check(sts_tx.v == stepped(tx_v, 2) && sts_rx.v == rx_v,
+          "TX start with an SFD: TX_V takes the blocks, RX_V unchanged");
+    to_clock(a + tx_frame_clocks + 3);
+    pop_txs();
+    clear_status();
+
+    // RX_STS and RX_STS_CTR follow the STS packets only
+    to_clock(cyc + 1);
+    rx_sts.valid   = 1'b1;
+    rx_sts.fail    = 1'b1;
+    rx_sts.diff    = -12'sd5;
+    rx_sts.quality = 8'hC3;
+    rx_sts.ctr     = 32'h89AB_CDEF;
+    @(negedge clk);
+    rx_sts.valid = 1'b0;
+    rx_sts.diff  = 12'sd77;
+    rx_sts.ctr   = 32'h1;
+    rd_check(A_RX_STS, 32'h01C3_0FFB, "RX_STS from a failed packet");
+    rd_check(A_RX_STS_CTR, 32'h89AB_CDEF, "RX_STS_CTR");
+    to_clock(cyc + 1);
+    rx_sts.valid   = 1'b1;
+    rx_sts.fail    = 1'b0;
+    rx_sts.diff    = 12'sd2047;
+    rx_sts.quality = 8'h05;
+    @(negedge clk);
+    rx_sts = '0;
+    rd_check(A_RX_STS, 32'h0005_07FF, "RX_STS from a passed packet");
+    rd_check(A_RX_STS_CTR, 32'h1, "RX_STS_CTR of the second packet");
+
+    // STS_READY: a key load counts only the counter loads with it or after it
+    reset_dut();
+    sts_bank(0, bank);
+    write_value(A_STS_TX_V0, tx_v);
+    write_value(A_STS_RX_V0, rx_v);
+    commit_idle(a);
+    expect_ready(1'b0, "both counters without a key");
+    check(!sts_tx.ok && !sts_rx.ok, "no ok without a key");
+    sts_tx_frame(0, 1'b0, "STS start without a key");
+    sts_rx_frame(0, 1'b0, 1'b1, "STS receive frame without a key");
+    write_value(A_STS_KEY0, key);
+    commit_idle(a);
+    expect_ready(1'b0, "key after the counters");
+    write_value(A_STS_TX_V0, tx_v);
+    commit_idle(a);
+    expect_ready(1'b0, "key and TX_V");
+    write_value(A_STS_RX_V0, rx_v);
+    commit_idle(a);
+    expect_ready(1'b1, "key, then TX_V, then RX_V");
+    commit_idle(a);
+    expect_ready(1'b1, "commit without STS writes keeps STS_READY");
+    key = random_value($urandom);
+    write_value(A_STS_KEY0, key);
+    write_value(A_STS_RX_V0, rx_v);
+    commit_idle(a);
+    expect_ready(1'b0, "new key with RX_V only");
+    check(sts_tx.key == key && !sts_tx.ok && !sts_rx.ok, "new key is active, no ok");
+    write_value(A_STS_KEY0, key);
+    write_value(A_STS_TX_V0, tx_v);
+    write_value(A_STS_RX_V0, rx_v);
+    commit_idle(a);
+    expect_ready(1'b1, "key and both counters in one commit");
+    wr(A_STS_KEY0 + 12'h4, 32'hFFFF_FFFF, 4'b0000);
+    commit_idle(a);
+    expect_ready(1'b0, "key reloaded alone by a write without strobes");
+    check(sts_tx.key == key, "key unchanged by a write without strobes");
+
+    // Reset clears the key, the counters, their flags and STS_READY
+    write_value(A_STS_TX_V0, tx_v);
+    write_value(A_STS_RX_V0, rx_v);
+    commit_idle(a);
+    expect_ready(1'b1, "ready before the reset");
+    write_value(A_STS_KEY0, random_value(32'h1));
+    write_value(A_STS_TX_V0, random_value(32'h2));
+    write_value(A_STS_RX_V0, random_value(32'h3));
+    wr(A_STS_CTRL, 32'h0);
+    reset_dut();
+    check(sts_tx == '0 && sts_rx == '0, "key outputs after a reset");
+    expect_ready(1'b0, "STS_READY after a reset");
+    rd_check(A_STS_CTRL, 32'h4020_2080, "STS_CTRL after a reset");
+    rd_check(A_STS_TX_V0 + 12'hC, 32'h0, "TX_V3 after a reset");
+    commit_idle(a);
+    expect_ready(1'b0, "the written flags did not survive the reset");
+    check(sts_tx == '0 && sts_rx == '0, "the shadow values did not survive the reset");
+    clear_status();
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -2368,6 +2969,10 @@ module tb_host;
     if (test_name == "cir" || test_name == "all") begin
       reset_dut();
       test_cir();
+    end
+    if (test_name == "sts" || test_name == "all") begin
+      reset_dut();
+      test_sts();
     end
     if (test_name == "random" || test_name == "all") begin
       reset_dut();

@@ -24,6 +24,8 @@ package tb_host_pkg;
   localparam logic [11:0] A_RX_COUNTS = 12'h038;
   localparam logic [11:0] A_RX_TS_LO = 12'h03C;
   localparam logic [11:0] A_RX_TS_HI = 12'h040;
+  localparam logic [11:0] A_RX_STS = 12'h044;
+  localparam logic [11:0] A_RX_STS_CTR = 12'h048;
   localparam logic [11:0] A_TXS_INFO = 12'h050;
   localparam logic [11:0] A_TXS_TIME_LO = 12'h054;
   localparam logic [11:0] A_TXS_TIME_HI = 12'h058;
@@ -36,13 +38,19 @@ package tb_host_pkg;
   localparam logic [11:0] A_LISTEN_TIMEOUT = 12'h08C;
   localparam logic [11:0] A_TURNAROUND = 12'h090;
   localparam logic [11:0] A_ACT_BASE = 12'h0A0;
+  localparam logic [11:0] A_ACT_STS_TX_CTR = 12'h0B4;
+  localparam logic [11:0] A_ACT_STS_RX_CTR = 12'h0B8;
   localparam logic [11:0] A_DET_THRESHOLD = 12'h0C0;
   localparam logic [11:0] A_FP_CTRL = 12'h0C4;
   localparam logic [11:0] A_AGC_CTRL = 12'h0C8;
+  localparam logic [11:0] A_STS_CTRL = 12'h0CC;
   localparam logic [11:0] A_CIR_CTRL = 12'h0D0;
   localparam logic [11:0] A_CIR_RE = 12'h0D4;
   localparam logic [11:0] A_CIR_IM = 12'h0D8;
   localparam logic [11:0] A_CIR_INFO = 12'h0DC;
+  localparam logic [11:0] A_STS_KEY0 = 12'h100;
+  localparam logic [11:0] A_STS_TX_V0 = 12'h110;
+  localparam logic [11:0] A_STS_RX_V0 = 12'h120;
 
   // ===========================================================================
   // Command, status and event bits
@@ -79,6 +87,10 @@ package tb_host_pkg;
   localparam int E_CMD_IGNORED = 1;
   localparam int E_RX_DROPPED = 2;
   localparam int E_RX_CUT = 3;
+  localparam int E_STS_KEY = 4;
+  localparam int E_STS_LIMIT = 5;
+
+  localparam int S_STS_READY = 22;
 
   localparam int R_SENT = 0;
   localparam int R_LATE = 1;
@@ -97,11 +109,11 @@ package tb_host_pkg;
     bit          read_only;
   } reg_desc_t;
 
-  localparam int PLAIN_REGS = 15;
+  localparam int PLAIN_REGS = 24;
 
   function automatic reg_desc_t plain_reg(input int index);
     reg_desc_t table_[PLAIN_REGS];
-    table_[0]  = '{"FRAME_CFG", A_FRAME_CFG, 32'h7FFF_01F7, 32'h0810_0003, 1'b0};
+    table_[0]  = '{"FRAME_CFG", A_FRAME_CFG, 32'h7FFF_71F7, 32'h0810_0003, 1'b0};
     table_[1]  = '{"RF_CFG", A_RF_CFG, 32'h0007_1F01, 32'h0000_0D00, 1'b0};
     table_[2]  = '{"ANT_DELAY", A_ANT_DELAY, 32'hFFFF_FFFF, 32'h0, 1'b0};
     table_[3]  = '{"LISTEN_TIMEOUT", A_LISTEN_TIMEOUT, 32'hFFFF_FFFF, 32'h0, 1'b0};
@@ -116,10 +128,17 @@ package tb_host_pkg;
     table_[12] = '{"COMMIT_TIME_LO", A_COMMIT_TIME_LO, 32'hFFFF_FFFF, 32'h0, 1'b0};
     table_[13] = '{"COMMIT_TIME_HI", A_COMMIT_TIME_HI, 32'h0000_00FF, 32'h0, 1'b0};
     table_[14] = '{"IRQ_ENABLE", A_IRQ_ENABLE, 32'h0000_03FF, 32'h0, 1'b0};
+    table_[15] = '{"STS_CTRL", A_STS_CTRL, 32'h77FF_FFFF, 32'h4020_2080, 1'b0};
+    for (int i = 0; i < 4; i++) begin
+      table_[16+i] = '{$sformatf("STS_TX_V%0d", i), A_STS_TX_V0 + 12'(4 * i), 32'hFFFF_FFFF, 32'h0,
+                       1'b0};
+      table_[20+i] = '{$sformatf("STS_RX_V%0d", i), A_STS_RX_V0 + 12'(4 * i), 32'hFFFF_FFFF, 32'h0,
+                       1'b0};
+    end
     return table_[index];
   endfunction
 
-  localparam int RO_REGS = 16;
+  localparam int RO_REGS = 20;
 
   function automatic logic [11:0] ro_addr(input int index);
     logic [11:0] table_[RO_REGS];
@@ -139,7 +158,11 @@ package tb_host_pkg;
         A_ACT_BASE + 12'h4,
         A_ACT_BASE + 12'h8,
         A_ACT_BASE + 12'hC,
-        A_ACT_BASE + 12'h10
+        A_ACT_BASE + 12'h10,
+        A_RX_STS,
+        A_RX_STS_CTR,
+        A_ACT_STS_TX_CTR,
+        A_ACT_STS_RX_CTR
     };
     return table_[index];
   endfunction
@@ -161,6 +184,8 @@ package tb_host_pkg;
     logic [15:0] ant_delay1;
     logic [31:0] listen_timeout;
     logic [23:0] turnaround_delay;
+    logic        sts_mode;
+    logic [1:0]  sts_seg;
   } tb_bank_t;
 
   function automatic tb_bank_t reset_bank();
@@ -174,7 +199,8 @@ package tb_host_pkg;
   endfunction
 
   function automatic logic [31:0] frame_word(input tb_bank_t b);
-    return 32'(b.rate) | (32'(b.mhr_len) << 4) | (32'(b.n_rep) << 16) | (32'(b.n_cir) << 24);
+    return 32'(b.rate) | (32'(b.mhr_len) << 4) | (32'(b.sts_mode) << 12) | (32'(b.sts_seg) << 13)
+      | (32'(b.n_rep) << 16) | (32'(b.n_cir) << 24);
   endfunction
 
   function automatic logic [31:0] rf_word(input tb_bank_t b);
@@ -190,12 +216,14 @@ package tb_host_pkg;
     int mhr_len;
     int n_rep;
     int n_cir;
+    int sts_seg;
+    sts_seg = int'(word[14:13]);
     rate    = int'(word[2:0]);
     mhr_len = int'(word[8:4]);
     n_rep   = int'(word[23:16]);
     n_cir   = int'(word[30:24]);
     return rate <= 5 && mhr_len <= 16 && n_rep >= 16 && n_rep <= 128 && n_cir >= 2 && n_cir <= 64
-      && n_cir % 2 == 0 && n_rep >= n_cir + 8;
+      && n_cir % 2 == 0 && n_rep >= n_cir + 8 && sts_seg <= 2;
   endfunction
 
   function automatic bit rf_word_ok(input logic [31:0] word);

@@ -73,13 +73,13 @@ def header_defines():
 
 def test_package_parsed():
     expected = package_expectations()
-    assert sum(name.startswith("MUB_REG_") for name in expected) == 40
+    assert sum(name.startswith("MUB_REG_") for name in expected) == 57
     assert len(expected) > 150
 
 
 def test_limits_parsed():
     expected = package_expectations()
-    assert sum(name.startswith("MUB_LIMIT_") for name in expected) == 9
+    assert sum(name.startswith("MUB_LIMIT_") for name in expected) == 10
 
 
 def test_every_package_item_in_header():
