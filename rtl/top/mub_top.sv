@@ -71,6 +71,15 @@ module mub_top
   mub_rxhdr_s        rxhdr;
   mub_cir_req_s      cir_req;
   mub_cir_rsp_s      cir_rsp;
+  mub_sts_res_s      sts_res;
+  mub_rx_sts_s       rx_sts;
+
+  // The STS units take these as they are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  mub_sts_key_s      sts_tx;
+  mub_sts_key_s      sts_rx;
+  mub_sts_ctrl_s     sts_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Host
@@ -98,12 +107,21 @@ module mub_top
     .i_acq_evt  (acq_evt),
     .i_rx_evt   (rx_evt),
     .i_ts       (ts),
+    .o_sts_tx   (sts_tx),
+    .o_sts_rx   (sts_rx),
+    .o_sts_ctrl (sts_ctrl),
+    .i_sts_res  (sts_res),
+    .i_rx_sts   (rx_sts),
     .o_cir_req  (cir_req),
     .i_cir_rsp  (cir_rsp),
     .o_ant_sel  (o_ant_sel),
     .o_rf_tx_en (o_rf_tx_en),
     .o_rf_rx_en (o_rf_rx_en)
   );
+
+  // No STS check result or STS packet until the STS receive path is connected
+  assign sts_res = '0;
+  assign rx_sts  = '0;
 
   // ===========================================================================
   // Transmit path
