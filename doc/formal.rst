@@ -7,8 +7,9 @@ Mirabilite-UWB formal verification
 
 The proofs cover the control blocks whose faults simulation finds least
 easily: the transmit packet FIFO, the RX buffer and its stream output, the
-commit of the configuration banks and the APB4 port of the host with the
-wait states of the channel estimate readout. Each proof has its own folder
+commit of the configuration banks, the APB4 port of the host with the
+wait states of the channel estimate readout, and the chip buffer of the STS
+generator. Each proof has its own folder
 below dv/formal with a SymbiYosys job. The tx_fifo and rx_buf folders also
 hold the harness modules, which the proofs tx_fifo_space, rx_buf_space,
 rx_stream and rx_close share, each selecting its own group of properties by
@@ -21,11 +22,15 @@ never changed.
 The prover reads only immediate assertions and single-expression clocked
 properties, so each RTL file is read from a copy with its assertion
 section removed. The copy is made by dv/formal.mk, which stops if the
-removed section holds any logic. The RAM wrapper mub_ram_1r1w is replaced
+removed section holds any logic outside a checker's own block under
+ifndef SYNTHESIS. The RAM wrapper mub_ram_1r1w is replaced
 by a formal model with the wrapper's ports and timing (read data one clock
 after the enable, held until the next read, contents not reset). A read of
 the address written in the same clock returns an arbitrary word, which
-stands for the X of the macro model.
+stands for the X of the macro model. The AES S-box mub_sts_sbox is
+replaced by a formal model whose output byte is free in every clock, so
+the cipher's results are arbitrary blocks and the AES core keeps only its
+own round control.
 
 Every harness asserts reset in its first clock. Only the apb and host_cir
 proofs also assert reset at arbitrary later clocks.
@@ -85,7 +90,12 @@ host_commit     mub_host_bank with            k-induction, 12    PASS         12
                 mub_host_seq
 apb             mub_host                      k-induction, 4     PASS         3 s
 host_cir        mub_host_regs                 k-induction, 10    PASS         3 s
+sts_gen         mub_sts_gen with              k-induction, 20    PASS         81 s
+                mub_sts_aes, free S-box
 ==============  ============================  =================  ===========  ========
+
+The sts_gen figure is from one ``make formal-sts_gen`` run on a machine
+with a load average of about 12 on 8 cores.
 
 Every proof and SVA rerun passed again in the CI run (.ci/run) of commit
 92877fd, whose RTL is that of release 1.0, in 219 processor seconds. The
@@ -361,6 +371,54 @@ The interface specification (section 5.10) bounds the wait at 8 clocks
 after the access phase starts. The proof checks the stricter reading, in
 which PREADY falls within the first 8 clocks of the access phase.
 
+3.10 STS chip buffer
+--------------------
+
+sts_gen takes mub_sts_gen with its own mub_sts_aes, whose results come
+from the free S-box. The start, stop, key, counter value, segment code and
+chip takes are free, within these assumptions:
+
+* STS_SEG code 3 is never started;
+* a take is at most two chips, and never more than the chips of the frame
+  not yet taken (a take beyond the chips offered is allowed and counts only
+  the chips offered);
+* no start, stop or take in the reset clock.
+
+One chip of the frame is followed, chosen by two registers that hold an
+arbitrary value for the whole search (block 0 to 63 and bit 0 to 127 of
+the block). The harness records its bit when that block leaves the core
+and checks it when that chip is taken. Because the chip is arbitrary, the
+check holds for every chip. A start in the clock of a stop starts a frame,
+as the generator does. The properties are given in the following table.
+
+================  ==========================================================
+Topic             Property
+================  ==========================================================
+Order             The chip taken at index 128 j + b of the frame is bit
+                  127 - b of the j-th block that left the core. Chips
+                  therefore leave whole and in order, with nothing lost or
+                  duplicated, and never before their block is done.
+Counter           The j-th block started in a frame is the frame's counter
+                  value plus j, under the key and upper bits latched at the
+                  start.
+Room              A finished block always lands in a free buffer. At most
+                  two blocks are held or in flight, and the current block
+                  holds at most 128 chips.
+Frame end         No more chips are offered than the frame has left, and
+                  o_busy is high exactly while chips of the frame remain.
+Pace              From the 16th clock after a start (LEAD_CLOCKS), two chips,
+                  or the frame's last one, are offered in every clock, at
+                  any take pattern up to two chips a clock.
+================  ==========================================================
+
+The induction rests on invariants that tie the buffer to the model (blocks
+started, finished and taken, the followed bit's place in the current or
+next block) and on refill margins after the lead. While a block is in the
+core at round r, the held chips plus any block landing in that clock are at
+least 24 - 2r. With no block in flight and room for one, at least 24 chips
+are held. A depth of 20 clocks lets the search pass the whole lead, whose
+state after a start is fixed.
+
 4 Known failures
 ================
 
@@ -375,10 +433,12 @@ RTL makes the proof fail (section 6).
 
 Every property above that can be written without the harness's model is
 also a concurrent assertion, either in the RTL or in a checker bound into
-the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 16 unit tests of
-the transmit path, the receive back end and the host with the checkers
-bound in, and all 16 passed in the simulator in the run of section 3.1. The correspondence is given
-in the following table.
+the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 23 unit test
+runs of the transmit path, the receive back end, the host and the STS
+generator with the checkers bound in. The 16 runs of the first three
+passed in the simulator in the run of section 3.1, and all 23 passed in one
+``make formal-sva`` run after the generator's checker was added. The
+correspondence is given in the following table.
 
 ==============  =============================================================
 Proof           Concurrent assertions
@@ -407,7 +467,18 @@ host_cir        f_cir_wait_bounded, f_cir_refused_at_once, f_no_wait,
                 f_ready_in_access, f_err_with_ready, f_read_data_zero,
                 f_one_request, f_cir_done_on_response, and in the RTL
                 a_cir_wait_bounded, a_cir_bin_awaited, a_cir_issue_readable
+sts_gen         f_chip_order_first, f_chip_order_second, f_counter_order,
+                f_no_chip_past_frame, f_busy_while_left, f_pace_after_lead,
+                and in the RTL a_done_has_room, a_held_bound,
+                a_empty_cur_empty_next, a_count_range,
+                a_no_underrun_after_lead
 ==============  =============================================================
+
+In simulation the order is checked on every chip. The STS checker keeps
+the bits of every block that left the core in a queue and compares each
+taken chip with the oldest bit. Seven runs of the generator's unit tests
+(dv/formal/sva/tests.yaml) carry it, at the largest, the transmit and a
+random take pace, with stops and with takes before the first chip.
 
 The order and content properties of tx_fifo and rx_buf (octet tags, trailer
 frame numbers, octet counts), the held-word model of tx_fifo_space, the
@@ -457,9 +528,30 @@ induction step fails instead (in the reserve and slot_length parts for rx_buf_sp
 read port's latency raised to 8 clocks in a copy of its harness, and its
 base case then failed on the bounded wait, as it should.
 
+sts_gen was run against five faulty copies of mub_sts_gen.sv, with these
+results:
+
+==============  ===========  ===================================================
+Proof           Result       Fault in the copy
+==============  ===========  ===================================================
+sts_gen         FAIL         o_busy with its first OR made an AND (mutant M32)
+sts_gen         FAIL         the two offered chips swapped
+sts_gen         FAIL         the counter advanced by two for each block
+sts_gen         UNKNOWN      a block started with two blocks held
+                             (``held < 2`` made ``held <= 2``)
+sts_gen         UNKNOWN      a block started only when none is held
+                             (``held < 2`` made ``held < 1``)
+==============  ===========  ===================================================
+
+The last two faults show first when the first block has been taken, beyond
+the 20 clocks of the base case, so the induction step fails instead (on the
+held bound and on the refill margin).
+
 The bound checkers of section 5 were checked the same way. A checker
 asserting that TREADY is always low failed in sva_tx_lengths, and
-f_apply_once with its consequent inverted failed in sva_host_commit.
+f_apply_once with its consequent inverted failed in sva_host_commit. The
+STS checker with f_busy_while_left inverted, and with the expected first
+chip inverted, failed in the unit test at the largest pace.
 
 7 Not proved
 ============
@@ -483,4 +575,8 @@ The following was not proved:
   simulation, and the readout with mub_cir connected, whose wait bound is
   not proved;
 * the content of the CIR_RE and CIR_IM words and the advance of
-  CIR_CTRL.BIN, which the unit and top-level tests check.
+  CIR_CTRL.BIN, which the unit and top-level tests check;
+* the AES-128 result itself, which the proof leaves free and the unit tests
+  compare with the reference model;
+* the generator of the transmit path inside mub_tx, and the receive side of
+  the STS unit.

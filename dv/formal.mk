@@ -7,7 +7,7 @@ FORMAL_PROOFS  ?= $(filter-out mutants,$(notdir $(patsubst %/,%,$(dir $(wildcard
 FORMAL_KNOWN   := dv/formal/known_issues.txt
 SBY            ?= sby
 PYTHON         ?= python3
-FORMAL_RTL     := $(wildcard rtl/common/*.sv rtl/tx/*.sv rtl/rx/*.sv rtl/host/*.sv)
+FORMAL_RTL     := $(wildcard rtl/common/*.sv rtl/tx/*.sv rtl/rx/*.sv rtl/host/*.sv rtl/sts/*.sv)
 
 .PHONY: formal formal-rtl formal-sva
 
@@ -44,14 +44,17 @@ formal-sva:
 # ------------------------------------------------------------------------------
 # The prover reads only immediate assertions and single-expression properties,
 # so each module's assertion section (from its Assertions title to endmodule)
-# is cut from a copy. A cut line holding logic stops the build.
+# is cut from a copy. A cut line holding logic stops the build, unless it is a
+# checker's own logic under ifndef SYNTHESIS.
 formal-rtl:
 	@mkdir -p $(FORMAL_BUILD)/rtl
 	@set -e; for f in $(FORMAL_RTL); do \
 	  awk -v file=$$f ' \
 	    /^[ \t]*\/\/ Assertions[ \t]*$$/ { cut = 1 } \
-	    /^endmodule/ { cut = 0 } \
-	    cut && /(^|[^a-z_])(assign|always|always_ff|always_comb|logic)[^a-z_]/ { \
+	    /^endmodule/ { cut = 0; checker = 0 } \
+	    cut && /^[ \t]*`ifndef SYNTHESIS/ { checker = 1 } \
+	    cut && /^[ \t]*`endif/ { checker = 0 } \
+	    cut && !checker && /(^|[^a-z_])(assign|always|always_ff|always_comb|logic)[^a-z_]/ { \
 	      print file ": logic in the assertion section: " $$0 > "/dev/stderr"; bad = 1 } \
 	    !cut { print } \
 	    END { exit bad }' $$f > $(FORMAL_BUILD)/rtl/$$(basename $$f); \
