@@ -25,6 +25,7 @@ package mub_tb_pkg;
   localparam int     FLAG_ABORTED     = 4;
   localparam int     FLAG_SHORT_EST   = 5;
   localparam int     FLAG_TS_INVALID  = 6;
+  localparam int     FLAG_STS_FAIL    = 7;
 
   // ===========================================================================
   // Error count and reporting
@@ -568,6 +569,9 @@ package mub_tb_pkg;
     function int fp_offset();
       return int'(trailer[3][31:16]);
     endfunction
+    function int sts_diff();
+      return int'($signed(trailer[1][31:20]));
+    endfunction
   endclass
 
   // An unflagged packet holds exactly the octets its header announces.
@@ -580,14 +584,21 @@ package mub_tb_pkg;
                      pkt.octets.size(), pkt.mhr_len(), pkt.payload_len()));
   endfunction
 
-  // Stream format and trailer of a receive packet
-  function automatic void check_rx_format(string name, mub_tb_rx_pkt pkt);
+  // Stream format and trailer of a receive packet. With sts_frames set, a
+  // trailer-only packet may be an STS frame's and carry STS_DIFF.
+  function automatic void check_rx_format(string name, mub_tb_rx_pkt pkt, bit sts_frames = 0);
+    bit sts_packet;
+    sts_packet = sts_frames && pkt.octets.size() == 0 && pkt.rate() == 0 && pkt.mhr_len() == 0
+                 && pkt.payload_len() == 0;
     if (!pkt.keep_ok)
       fail($sformatf("%s RX packet: TKEEP or TUSER pattern breaks the packet format", name));
     if (pkt.tuser != (pkt.flags() != 0))
       fail($sformatf("%s RX packet: TUSER %0b with flags %h", name, pkt.tuser, pkt.flags()));
-    if (pkt.trailer[1][31:20] != 0 || pkt.trailer[2][31:29] != 0 || pkt.trailer[3][15:14] != 0)
+    if ((pkt.trailer[1][31:20] != 0 && !sts_packet) || pkt.trailer[2][31:29] != 0
+        || pkt.trailer[3][15:14] != 0)
       fail($sformatf("%s RX packet: unlisted trailer bits set", name));
+    if (pkt.flags()[FLAG_STS_FAIL] && !sts_packet)
+      fail($sformatf("%s RX packet: STS_FAIL on a packet that is not an STS frame's", name));
     check_whole_or_flagged(name, pkt);
   endfunction
 
@@ -1185,7 +1196,19 @@ package mub_tb_pkg;
     logic [15:0]       ant_delay[2];
     logic [31:0]       listen_timeout;
     logic [23:0]       turnaround;
+    bit                sts_mode;
+    int                sts_seg;
   } mub_tb_bank_t;
+
+  // STS key and counter values of one bank, each with its written flag
+  typedef struct {
+    logic [127:0] key;
+    logic [127:0] tx_v;
+    logic [127:0] rx_v;
+    bit           key_written;
+    bit           tx_written;
+    bit           rx_written;
+  } mub_tb_sts_bank_t;
 
   function automatic logic [31:0] frame_cfg_word(mub_tb_bank_t bank);
     logic [31:0] word;
@@ -1194,6 +1217,8 @@ package mub_tb_pkg;
     word[FRAME_MHR_LSB+:5]  = 5'(bank.mhr_len);
     word[FRAME_NREP_LSB+:8] = 8'(bank.n_rep);
     word[FRAME_NCIR_LSB+:7] = 7'(bank.n_cir);
+    word[FRAME_STS_MODE]    = bank.sts_mode;
+    word[FRAME_STS_SEG+:2]  = 2'(bank.sts_seg);
     return word;
   endfunction
 
@@ -1224,6 +1249,15 @@ package mub_tb_pkg;
     longint unsigned      applied_cycle[$];
     int                   applied_gen[$];
 
+    // STS values: the active counters advance as the frames use them
+    mub_tb_sts_bank_t     sts_shadow;
+    mub_tb_sts_bank_t     sts_pending;
+    mub_tb_sts_bank_t     sts_active;
+    bit                   sts_key_loaded;
+    bit                   sts_tx_loaded;
+    bit                   sts_rx_loaded;
+    bit                   sts_used;
+
     function new(string name, virtual mub_tb_dev_if vif, mub_tb_apb apb);
       this.name    = name;
       this.vif     = vif;
@@ -1247,6 +1281,14 @@ package mub_tb_pkg;
       shadow.ant_delay[1]   = '0;
       shadow.listen_timeout = '0;
       shadow.turnaround     = '0;
+      shadow.sts_mode       = 1'b0;
+      shadow.sts_seg        = 0;
+      sts_shadow            = '{default: '0};
+      sts_pending           = sts_shadow;
+      sts_active            = sts_shadow;
+      sts_key_loaded        = 1'b0;
+      sts_tx_loaded         = 1'b0;
+      sts_rx_loaded         = 1'b0;
       active                = shadow;
       pending               = shadow;
       commit_pending        = 1'b0;
@@ -1289,6 +1331,7 @@ package mub_tb_pkg;
     task automatic commit(bit wait_applied = 1);
       pending        = shadow;
       commit_pending = 1'b1;
+      request_sts();
       command(CMD_COMMIT);
       if (!tx_busy) apply_pending();
       if (wait_applied) wait_commit_applied();
@@ -1298,6 +1341,7 @@ package mub_tb_pkg;
     task automatic commit_at(logic [TIME_W-1:0] when);
       pending        = shadow;
       commit_pending = 1'b1;
+      request_sts();
       apb.write(REG_COMMIT_TIME_LO, when[31:0]);
       apb.write(REG_COMMIT_TIME_HI, 32'(when[TIME_W-1:32]));
       command(CMD_COMMIT_AT);
@@ -1307,6 +1351,8 @@ package mub_tb_pkg;
       if (!commit_pending) return;
       active         = pending;
       commit_pending = 1'b0;
+      apply_sts();
+      if (active.sts_mode) sts_used = 1'b1;
       generation     = (generation + 1) % 256;
       applied_cycle.push_back(vif.cycle);
       applied_gen.push_back(generation);
@@ -1467,6 +1513,92 @@ package mub_tb_pkg;
       tx_busy = 1'b0;
       apply_pending();
     endfunction
+
+    // ---------------------------------------------------------------------------
+    // STS key and counters
+    // ---------------------------------------------------------------------------
+    task automatic write_sts_words(logic [11:0] base, logic [127:0] value);
+      for (int i = 0; i < 4; i++) apb.write(base + 12'(4 * i), value[127 - 32 * i -: 32]);
+    endtask
+
+    task automatic write_sts_key(logic [127:0] key);
+      write_sts_words(REG_STS_KEY0, key);
+      sts_shadow.key         = key;
+      sts_shadow.key_written = 1'b1;
+    endtask
+
+    task automatic write_sts_tx_v(logic [127:0] v);
+      write_sts_words(REG_STS_TX_V0, v);
+      sts_shadow.tx_v       = v;
+      sts_shadow.tx_written = 1'b1;
+    endtask
+
+    task automatic write_sts_rx_v(logic [127:0] v);
+      write_sts_words(REG_STS_RX_V0, v);
+      sts_shadow.rx_v       = v;
+      sts_shadow.rx_written = 1'b1;
+    endtask
+
+    // a request ORs the written flags into the pending bank
+    function void request_sts();
+      if (sts_shadow.key_written) sts_pending.key = sts_shadow.key;
+      if (sts_shadow.tx_written) sts_pending.tx_v = sts_shadow.tx_v;
+      if (sts_shadow.rx_written) sts_pending.rx_v = sts_shadow.rx_v;
+      sts_pending.key_written |= sts_shadow.key_written;
+      sts_pending.tx_written  |= sts_shadow.tx_written;
+      sts_pending.rx_written  |= sts_shadow.rx_written;
+      sts_shadow.key_written = 1'b0;
+      sts_shadow.tx_written  = 1'b0;
+      sts_shadow.rx_written  = 1'b0;
+    endfunction
+
+    function void apply_sts();
+      if (sts_pending.key_written) begin
+        sts_active.key = sts_pending.key;
+        sts_key_loaded = 1'b1;
+        sts_tx_loaded  = 1'b0;
+        sts_rx_loaded  = 1'b0;
+      end
+      if (sts_pending.tx_written) begin
+        sts_active.tx_v = sts_pending.tx_v;
+        sts_tx_loaded   = 1'b1;
+      end
+      if (sts_pending.rx_written) begin
+        sts_active.rx_v = sts_pending.rx_v;
+        sts_rx_loaded   = 1'b1;
+      end
+      sts_pending.key_written = 1'b0;
+      sts_pending.tx_written  = 1'b0;
+      sts_pending.rx_written  = 1'b0;
+    endfunction
+
+    function bit sts_ready();
+      return sts_key_loaded && sts_tx_loaded && sts_rx_loaded;
+    endfunction
+
+    // V[31:0] + 16 N_seg, not wrapped, must stay at most FFFFFFFF
+    function bit sts_fits(logic [127:0] v, int n_seg);
+      return 33'(v[31:0]) + 33'(16 * n_seg) <= 33'hFFFF_FFFF;
+    endfunction
+
+    function void advance_sts_tx(int n_seg);
+      sts_active.tx_v[31:0] += 32'(16 * n_seg);
+    endfunction
+
+    function void advance_sts_rx(int n_seg);
+      sts_active.rx_v[31:0] += 32'(16 * n_seg);
+    endfunction
+
+    // active counters and STS_READY against the model
+    task automatic check_sts_state(string what);
+      logic [31:0] status;
+      apb.read_expect(REG_ACT_STS_TX_CTR, sts_active.tx_v[31:0]);
+      apb.read_expect(REG_ACT_STS_RX_CTR, sts_active.rx_v[31:0]);
+      apb.read(REG_STATUS, status);
+      if (status[STATUS_STS_READY] !== sts_ready())
+        fail($sformatf("%s %s: STATUS.STS_READY %b, expected %b", name, what,
+                       status[STATUS_STS_READY], sts_ready()));
+    endtask
   endclass
 
   // ===========================================================================

@@ -24,6 +24,8 @@ package mub_tb_regs_pkg;
   localparam logic [11:0] REG_RX_COUNTS          = 12'h038;
   localparam logic [11:0] REG_RX_TS_LO           = 12'h03C;
   localparam logic [11:0] REG_RX_TS_HI           = 12'h040;
+  localparam logic [11:0] REG_RX_STS             = 12'h044;
+  localparam logic [11:0] REG_RX_STS_CTR         = 12'h048;
   localparam logic [11:0] REG_TXS_INFO           = 12'h050;
   localparam logic [11:0] REG_TXS_TIME_LO        = 12'h054;
   localparam logic [11:0] REG_TXS_TIME_HI        = 12'h058;
@@ -40,13 +42,19 @@ package mub_tb_regs_pkg;
   localparam logic [11:0] REG_ACT_ANT_DELAY      = 12'h0A8;
   localparam logic [11:0] REG_ACT_LISTEN_TIMEOUT = 12'h0AC;
   localparam logic [11:0] REG_ACT_TURNAROUND     = 12'h0B0;
+  localparam logic [11:0] REG_ACT_STS_TX_CTR     = 12'h0B4;
+  localparam logic [11:0] REG_ACT_STS_RX_CTR     = 12'h0B8;
   localparam logic [11:0] REG_DET_THRESHOLD      = 12'h0C0;
   localparam logic [11:0] REG_FP_CTRL            = 12'h0C4;
   localparam logic [11:0] REG_AGC_CTRL           = 12'h0C8;
+  localparam logic [11:0] REG_STS_CTRL           = 12'h0CC;
   localparam logic [11:0] REG_CIR_CTRL           = 12'h0D0;
   localparam logic [11:0] REG_CIR_RE             = 12'h0D4;
   localparam logic [11:0] REG_CIR_IM             = 12'h0D8;
   localparam logic [11:0] REG_CIR_INFO           = 12'h0DC;
+  localparam logic [11:0] REG_STS_KEY0           = 12'h100;
+  localparam logic [11:0] REG_STS_TX_V0          = 12'h110;
+  localparam logic [11:0] REG_STS_RX_V0          = 12'h120;
 
   localparam logic [31:0] ID_VALUE               = 32'h4D55_4201;
 
@@ -70,6 +78,7 @@ package mub_tb_regs_pkg;
   localparam int STATUS_TIMED     = 5;
   localparam int STATUS_GEN_LSB   = 8;
   localparam int STATUS_TXS_LSB   = 16;
+  localparam int STATUS_STS_READY = 22;
 
   // sequencer states
   localparam int STATE_IDLE       = 0;
@@ -93,10 +102,14 @@ package mub_tb_regs_pkg;
   localparam int IRQ_ERROR        = 9;
   localparam int ERROR_RX_DROPPED = 2;
   localparam int ERROR_RX_CUT     = 3;
+  localparam int ERROR_STS_KEY    = 4;
+  localparam int ERROR_STS_LIMIT  = 5;
 
   // FRAME_CFG
   localparam int FRAME_RATE_LSB   = 0;
   localparam int FRAME_MHR_LSB    = 4;
+  localparam int FRAME_STS_MODE   = 12;
+  localparam int FRAME_STS_SEG    = 13;
   localparam int FRAME_NREP_LSB   = 16;
   localparam int FRAME_NCIR_LSB   = 24;
 
@@ -106,6 +119,15 @@ package mub_tb_regs_pkg;
   localparam int RF_CONTINUOUS    = 16;
   localparam int RF_REARM         = 17;
   localparam int RF_TURNAROUND_EN = 18;
+
+  // STS_CTRL and RX_STS
+  localparam int STS_THRESH_LSB   = 0;
+  localparam int STS_MIN_QUAL_LSB = 8;
+  localparam int STS_TOL_LSB      = 16;
+  localparam int STS_FLOOR_LSB    = 28;
+  localparam int RX_STS_DIFF_LSB  = 0;
+  localparam int RX_STS_QUAL_LSB  = 16;
+  localparam int RX_STS_FAIL      = 24;
 
   // TXS_INFO
   localparam int TXS_VALID        = 0;
@@ -132,5 +154,6 @@ package mub_tb_regs_pkg;
   localparam logic [31:0] FRAME_CFG_RESET = 32'h0810_0003;
   localparam logic [31:0] RF_CFG_RESET    = 32'h0000_0D00;
   localparam int          GENERATION_RESET = 0;
+  localparam logic [31:0] STS_CTRL_RESET  = 32'h4020_2080;
 
 endpackage

@@ -90,7 +90,7 @@ module tb_top;
         pkt = sink[d].packets.pop_front();
         cover_hit($sformatf("rx_rate_%0d", pkt.rate()));
         for (int f = 0; f < 7; f++) if (pkt.flags()[f]) cover_hit($sformatf("rx_flag_%0d", f));
-        check_rx_format(name_of(d), pkt);
+        check_rx_format(name_of(d), pkt, mac[d].sts_used);
 
         // a frame lasts at most about 790,000 clocks before its packet ends
         if (!mac[d].generation_in_force(pkt.generation(),
@@ -724,8 +724,8 @@ module tb_top;
       apb[d].read_expect(REG_CMD, 32'h0);
       apb[d].read_expect(REG_TXS_INFO, 32'h0);
 
-      // no register at 0x044 or 0xFFC, and ID is read-only
-      apb[d].read(12'h044, data, 1'b1);
+      // no register at 0x04C or 0xFFC, and ID is read-only
+      apb[d].read(12'h04C, data, 1'b1);
       if (data !== 32'h0) fail($sformatf("%s: read data %h with PSLVERR", name_of(d), data));
       apb[d].read(12'hFFC, data, 1'b1);
       apb[d].write(12'hFFC, 32'hFFFF_FFFF, 1'b1);
@@ -913,6 +913,7 @@ module tb_top;
   endtask
 
   `include "tb_top_rx.svh"
+  `include "tb_top_sts.svh"
 
   // ===========================================================================
   // Main sequence
@@ -952,6 +953,14 @@ module tb_top;
       "rx_drop_header":    test_rx_drop_header();
       "rx_hdr_gap":        test_rx_hdr_gap();
       "rx_short_est":      test_rx_short_est();
+      "sts_link":          test_sts_link();
+      "sts_back_to_back":  test_sts_back_to_back();
+      "sts_mismatch":      test_sts_mismatch();
+      "sts_commit":        test_sts_commit();
+      "sts_abort":         test_sts_abort();
+      "sts_then_data":     test_sts_then_data();
+      "sts_attack":        test_sts_attack();
+      "sts_regs":          test_sts_regs();
       default:             fail($sformatf("unknown test '%s'", test_name));
     endcase
 
