@@ -1771,6 +1771,99 @@ module tb_host;
   wire bus_abort = bus_cmd && pwdata[4] && pstrb[0];
   wire bus_tx = bus_cmd && |pwdata[1:0] && pstrb[0] && !pwdata[4];
 
+  // STS model: shadow words and flags, pending and active values, loads
+  logic   [127:0] m_shadow           [3];
+  bit             m_shadow_flag      [3];
+  logic   [127:0] m_pending          [3];
+  bit             m_pending_flag     [3];
+  logic   [127:0] m_active           [3];
+  bit             m_loaded           [3];
+  logic   [  7:0] m_gen = '0;
+  bit             m_start_sts = 1'b0;
+  int             m_start_seg = 0;
+  int             m_rx_seg = 0;
+  int             rnd_sts_late_clock = -1;
+  int             rnd_tx_advances = 0;
+  int             rnd_rx_advances = 0;
+
+  // Events of the previous clock, taken into the model with its application
+  bit             ev_request = 1'b0;
+  int             ev_value = -1;
+  int             ev_word = 0;
+  logic   [ 31:0] ev_data = '0;
+  logic   [  3:0] ev_strb = '0;
+  bit             ev_tx_advance = 1'b0;
+  int             ev_tx_seg = 0;
+  bit             ev_rx_advance = 1'b0;
+  int             ev_rx_seg = 0;
+
+  function automatic bit m_ready();
+    return m_loaded[0] && m_loaded[1] && m_loaded[2];
+  endfunction
+
+  always @(posedge clk) begin
+    bit applied;
+    if (rnd_on && rst_n) begin
+      // The registers seen now hold the model state after the previous clock
+      applied = (cfg.gen != m_gen);
+      if (applied) begin
+        if (m_pending_flag[0]) begin
+          m_loaded[1] = m_pending_flag[1];
+          m_loaded[2] = m_pending_flag[2];
+          m_loaded[0] = 1'b1;
+        end else begin
+          m_loaded[1] = m_loaded[1] || m_pending_flag[1];
+          m_loaded[2] = m_loaded[2] || m_pending_flag[2];
+        end
+      end
+      if (ev_tx_advance) m_active[1] = stepped(m_active[1], ev_tx_seg);
+      if (ev_rx_advance) m_active[2] = stepped(m_active[2], ev_rx_seg);
+      for (int v = 0; v < 3; v++) begin
+        if (applied && m_pending_flag[v]) m_active[v] = m_pending[v];
+        if (applied) m_pending_flag[v] = 1'b0;
+        if (ev_request) begin
+          m_pending[v] = m_shadow[v];
+          m_pending_flag[v] = m_pending_flag[v] || m_shadow_flag[v];
+          m_shadow_flag[v] = 1'b0;
+        end
+      end
+      if (ev_value >= 0) begin
+        m_shadow[ev_value][127-32*ev_word-:32] = strobed(m_shadow[ev_value][127-32*ev_word-:32],
+                                                         ev_data, ev_strb);
+        m_shadow_flag[ev_value] = 1'b1;
+      end
+      m_gen = cfg.gen;
+
+      check(sts_tx.key == m_active[0] && sts_rx.key == m_active[0], "random: active key");
+      check(sts_tx.v == m_active[1], $sformatf(
+            "random: TX_V 0x%032h, expected 0x%032h", sts_tx.v, m_active[1]));
+      check(sts_rx.v == m_active[2], $sformatf(
+            "random: RX_V 0x%032h, expected 0x%032h", sts_rx.v, m_active[2]));
+      check(sts_tx.ok == may_use(m_ready(), m_active[1], int'(cfg.sts_seg))
+              && sts_rx.ok == may_use(m_ready(), m_active[2], int'(cfg.sts_seg)),
+            "random: ok outputs");
+
+      // Events of this clock
+      ev_request = bus_cmd && (pwdata[8] || pwdata[9]) && pstrb[1];
+      ev_value = -1;
+      if (apb_write_done && paddr[11:4] >= 8'h10 && paddr[11:4] <= 8'h12) begin
+        ev_value = int'(paddr[11:4]) - 8'h10;
+        ev_word  = int'(paddr[3:2]);
+        ev_data  = pwdata;
+        ev_strb  = pstrb;
+      end
+      ev_tx_advance = m_start_sts && tx_stat.result_valid && tx_stat.result == TXR_OK;
+      ev_tx_seg = m_start_seg;
+      if (ev_tx_advance) rnd_tx_advances++;
+      m_start_sts = tx_cmd.start && cfg.sts_mode;
+      m_start_seg = int'(cfg.sts_seg);
+      ev_rx_advance = sts_res.valid && !sts_res.fail && !rx_cmd.abort;
+      ev_rx_seg = m_rx_seg;
+      if (ev_rx_advance) rnd_rx_advances++;
+      if (acq_evt.acquired) m_rx_seg = int'(cfg.sts_seg);
+    end
+  end
+
   task automatic rnd_end_tx(input int result);
     rnd_results.push_back(result);
     rnd_times.push_back(rnd_tx_delayed ? (rnd_tx_time & 40'hFF_FFFF_FFC0) : rnd_sfd_time);
@@ -1791,6 +1884,7 @@ module tb_host;
 
       // Transmit frame bookkeeping, frame in progress through its ending clock
       if (tx_cmd.drop && rnd_tx_busy) rnd_end_tx(R_LATE);
+      if (rnd_tx_busy && cyc == rnd_sts_late_clock) rnd_end_tx(R_LATE);
       if (tx_cmd.start) begin
         rnd_tx_started = 1'b1;
         if (rnd_tx_delayed)
@@ -1851,7 +1945,19 @@ module tb_host;
     $display("test_random");
     bank = random_bank();
     bank.n_rep = 8'd16;
+    for (int v = 0; v < 3; v++) begin
+      m_shadow[v] = random_value(32'($urandom_range(0, 1 << 20)));
+      write_value(A_STS_KEY0 + 12'(16 * v), m_shadow[v]);
+      m_shadow_flag[v]  = 1'b0;
+      m_pending[v]      = m_shadow[v];
+      m_pending_flag[v] = 1'b0;
+      m_active[v]       = m_shadow[v];
+      m_loaded[v]       = 1'b1;
+    end
     commit_now(bank);
+    check(sts_tx.key == m_active[0] && sts_tx.v == m_active[1] && sts_rx.v == m_active[2],
+          "random: first load of the key and counters");
+    m_gen   = cfg.gen;
     rnd_cfg = cfg;
     rnd_on  = 1'b1;
     for (int i = 0; i < 2000; i++) begin
@@ -1874,6 +1980,13 @@ module tb_host;
           rnd_tx_time = rnd_tx_time | $urandom_range(0, 63);
           set_tx_time(rnd_tx_time);
           wr_at(A_CMD, C_TX_START_AT, a);
+
+          // An STS start that is late leaves no drop to see, only its record
+          if (cfg.sts_mode && (((rnd_tx_time >> 6) - 2048 * longint'(cfg.n_rep + SFD_PAIRS)
+                                - 3 * TX_LATENCY - 3 - (time_of(a + 1) >> 6)
+                                + 2 * SIDX_MOD) % SIDX_MOD >= SIDX_MOD / 2))
+            rnd_sts_late_clock = a + 2;
+          else rnd_sts_late_clock = -1;
         end else begin
           wr_at(A_CMD, C_TX_START, a);
         end
@@ -1892,7 +2005,17 @@ module tb_host;
         bank.rx_continuous = $urandom_range(0, 1);
         bank.rx_rearm = $urandom_range(0, 1);
         bank.turnaround_en = $urandom_range(0, 1);
+        bank.sts_mode = ($urandom_range(0, 2) == 0);
         write_shadow(bank);
+
+        // Some key and counter words, counters now and then near their limit
+        if ($urandom_range(0, 1)) begin
+          int v;
+          v = $urandom_range(0, 2);
+          wr(A_STS_KEY0 + 12'(16 * v + 4 * $urandom_range(0, 3)), $urandom, 4'($urandom));
+          if (v > 0 && $urandom_range(0, 1))
+            wr(A_STS_KEY0 + 12'(16 * v + 12), 32'hFFFF_FF00 + 32'($urandom_range(0, 255)));
+        end
         if ($urandom_range(0, 1)) wr(A_CMD, C_COMMIT);
         else begin
           set_commit_time((time_of(cyc) + 192 * longint'($urandom_range(0, 300
@@ -1904,10 +2027,17 @@ module tb_host;
       end else if (action < 76) begin
         if (rnd_rx_frame) begin
           case ($urandom_range(
-              0, 3
+              0, 4
           ))
             0: pulse(EV_SFD_TIMEOUT);
             1: pulse(EV_HDR_ERR);
+            2: begin
+              to_clock(cyc + 1);
+              sts_res.valid = 1'b1;
+              sts_res.fail  = $urandom_range(0, 2) == 0;
+              @(negedge clk);
+              sts_res = '0;
+            end
             default: pulse(EV_RELEASED);
           endcase
         end
@@ -1926,7 +2056,10 @@ module tb_host;
     check(rnd_results.size() == 0, $sformatf("random: %0d records missing", rnd_results.size()));
     bit_check(A_ERROR, E_TXS_OVERFLOW, 1'b0, "random: no record lost");
     check(rnd_applied > 0 && commands > 0, "random: the run applied commits and sent commands");
-    $display("random: %0d TX commands, %0d commits applied", commands, rnd_applied);
+    $display("random: %0d TX commands, %0d commits applied, %0d TX_V and %0d RX_V advances",
+             commands, rnd_applied, rnd_tx_advances, rnd_rx_advances);
+    check(rnd_tx_advances > 0 && rnd_rx_advances > 0, "random: both counters advanced");
+    rnd_sts_late_clock = -1;
     tx_bad_len = 1'b0;
     tx_frame_clocks = TX_FRAME_CLOCKS;
     clear_status();
