@@ -214,13 +214,17 @@ module mub_sts_gen
   int lead_r;
   int left_r;
 
+  // A start wins over a stop in the same clock, as in the counter above
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_stop) begin
+    if (!i_rst_n) begin
       lead_r <= 0;
       left_r <= 0;
     end else if (i_start) begin
       lead_r <= 1;
       left_r <= STS_BLOCK_CHIPS * int'(frame_blocks);
+    end else if (i_stop) begin
+      lead_r <= 0;
+      left_r <= 0;
     end else begin
       if (lead_r != 0 && lead_r < LEAD_CLOCKS) lead_r <= lead_r + 1;
       left_r <= left_r - int'(taken);

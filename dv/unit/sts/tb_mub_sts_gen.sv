@@ -275,7 +275,11 @@ module tb_mub_sts_gen;
           check(!busy && valid == 2'b00, $sformatf("stop at %0d: chips after the stop", cut));
         end
       end
+      // Every fourth restart comes with a stop in the same clock, which the
+      // start must win
+      stop = (round % 4 == 3);
       pulse_start(vec_key, vec_v, vec_seg);
+      stop = 1'b0;
       wait_lead($urandom_range(0, 5));
       take_frame(0, count, "random", $sformatf("after cut %0d", round));
       check(!busy, "busy after the last chip");
