@@ -313,7 +313,8 @@ The plan of the secure-ranging unit (STS frames, air interface
 specification, section 12) was reviewed before its design work in the
 same way, against the requirements and the released design. Its cases
 are given in the following table. A row whose test does not exist yet
-says so.
+says so. The top-level STS tests (top_sts_*) stand in the known-issue
+list of dv/tests/top.yaml until the receive side of the unit is built.
 
 .. list-table::
    :header-rows: 1
@@ -333,8 +334,8 @@ says so.
      - TX_V advances by 16 N_seg with the transmit path's TXR_OK for the
        start, whatever the frame's later end, so an aborted frame has
        used its blocks.
-     - Not yet written: a host test that aborts STS frames in every part
-       and reads ACT_STS_TX_CTR.
+     - host_sts (a started STS frame aborted, and an abort in the start
+       clock), top_sts_abort
    * - S2
      - A TX start is accepted while an STS frame is received, and the
        receiver finds its SFD in the clock of tx_cmd.start. With one
@@ -343,8 +344,8 @@ says so.
      - High
      - Separate counters TX_V and RX_V. The transmit frame uses TX_V,
        and RX_V advances only with a passing result, never at an SFD.
-     - Not yet written: a host test with the SFD in the clock of
-       tx_cmd.start.
+     - host_sts (transmit frames leave RX_V and receive frames TX_V). The
+       SFD in the clock of tx_cmd.start is not tested on its own.
    * - S3
      - Three devices share one key and one counter. One misses a reply,
        stays behind and then sends blocks that another device has
@@ -355,9 +356,9 @@ says so.
        its own counter space. RX_V advances only on a frame that passes,
        and RX_STS_CTR reports the counter that a frame used, so software
        can resynchronise.
-     - Not yet written: top-level tests of back-to-back frames between
-       two devices, of a mismatched counter and of a plain preamble
-       without an STS.
+     - top_sts_back_to_back, top_sts_mismatch (counters behind and
+       ahead, another sender identifier), top_sts_attack (a plain
+       preamble and SFD ahead of the frame)
    * - S4
      - A late, refused or aborted STS start drops the oldest buffered
        data packet, which belongs to a later frame, and an STS start
@@ -366,8 +367,9 @@ says so.
      - An STS frame never reads, drops or frees a queue entry. A late
        start writes LATE and a refused start BAD_LEN, both with zero
        octets.
-     - Not yet written: transmit unit and top-level tests with a data
-       packet queued behind late, refused and aborted STS starts.
+     - host_sts (late and aborted waiting STS starts give no drop and
+       zero octets), top_sts_then_data. A transmit unit test with a data
+       packet queued behind STS starts is not yet on the main branch.
    * - S5
      - One noise-free path. The STS offset from sfd_idx was compared with
        the preamble first path measured from the estimate's peak bin,
@@ -381,7 +383,7 @@ says so.
        fails.
      - test_single_path_every_fraction of the reference model's
        test_sts_rx.py (64 fractions, N_seg 1 and 4, within 4/64 sample of
-       the true time). RTL test not yet written.
+       the true time), top_sts_link
    * - S6
      - Devices 40 ppm apart. The STS peak lies at the mean time of its
        chips, up to 0.43 sample after the SFD reference at N_seg 4, so
@@ -391,7 +393,8 @@ says so.
        (mub_sts description, section 5.3). The peak loss of 0.5 to 1.3 dB
        from the spread over the frame is not corrected.
      - test_drift_correction of the reference model's test_sts_rx.py
-       (+-40 ppm, N_seg 1 and 4). RTL test not yet written.
+       (+-40 ppm, N_seg 1 and 4), top_sts_link_port1 (40 ppm, four
+       segments)
    * - S7
      - A clean frame at high SNR. The sequence's own sidelobes against a
        noise mean over 16 lags exceeded a factor of 16 on about 7 % of
@@ -421,7 +424,8 @@ says so.
        tl.frame_start. The back end takes a result only inside its own
        frame, and an aborted packet carries ABORTED and STS_FAIL with a
        zero STS_DIFF and quality.
-     - Not yet written.
+     - host_sts (a result in the clock of rx_cmd.abort is discarded),
+       top_sts_abort
    * - S10
      - A counter is written, a commit requested and then replaced by a
        second request, and the written mark is lost. An advance in the
@@ -431,7 +435,9 @@ says so.
        cleared when the commit is applied. An advance in that clock acts
        on the old value and is overwritten by a loading commit
        (interface specification, section 5.11.5).
-     - Not yet written: host tests of both cases.
+     - host_sts (a replacing request keeps the load, an abort in the
+       start clock meets a commit application, and a write, a read and a
+       request in the clock of an advance)
    * - S11
      - STS_SEG code 3 was let into the bank and treated differently by
        transmit and receive, against the rule that the banks hold no
@@ -439,7 +445,8 @@ says so.
      - Medium
      - Code 3 is a range error at the register port (PSLVERR). The
        generator asserts that it never reaches a start.
-     - Not yet written: the register-port limit test for STS_SEG.
+     - host_limits (STS_SEG 3 refused with and without STS_MODE, and not
+       refused when its byte is not strobed), top_sts_regs
    * - S12
      - A long session or a badly chosen counter wraps V[31:0] and repeats
        every block.
@@ -447,8 +454,9 @@ says so.
      - A frame may run only when V[31:0] + 16 N_seg is at most FFFFFFFF.
        Otherwise the start is refused or the frame fails, and
        ERROR.STS_LIMIT is set. The counter never wraps.
-     - sts_gen_seg2_limit (generator at the last counter value allowed).
-       Host and top-level tests not yet written.
+     - host_sts (the last frame below the limit, then the refusal),
+       sts_gen_seg2_limit (generator at the last counter value allowed),
+       top_sts_commit
    * - S13
      - After a reset the key is zero, and STS frames run under a key that
        anyone can compute.
@@ -456,7 +464,8 @@ says so.
      - STATUS.STS_READY needs a loaded key and both counters loaded with
        it or later. Without it a start is refused and a frame fails, and
        ERROR.STS_KEY is set.
-     - Not yet written.
+     - host_sts (STS_READY after reset and after partial loads, refusals
+       with ERROR.STS_KEY), top_sts_regs
    * - S14
      - The register fields, resets, word lengths and edge rules (zero
        energy, the last lag, the peak for the quality) were not given,
@@ -464,5 +473,5 @@ says so.
      - Low
      - The interface specification, sections 5.2 and 5.11, and the
        mub_sts description, sections 5 and 7, give them.
-     - The header test (test_regs_header.py in make test-model) once the
-       STS registers are in mub_reg_pkg and sw/mub_regs.h.
+     - test_regs_header.py of make test-model (mub_reg_pkg against
+       sw/mub_regs.h), host_sts (reset values and fields)
