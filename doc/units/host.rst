@@ -65,7 +65,52 @@ The assertion a_cir_wait_bounded checks that no access waits for more
 than 8 clocks, a_cir_bin_awaited that a response arrives only for a
 request, and a_ready_in_access that PREADY comes only in an access phase.
 
-4 Tests
+4 STS key and counter values
+============================
+
+The shadow words of STS_KEY, STS_TX_V and STS_RX_V and their written flags
+are held in mub_host_regs. mub_host_bank holds the pending and active
+copies and STS_READY, and drives the key structures of the transmit and
+receive generators (o_sts_tx and o_sts_rx) straight from the active
+registers. The rules are those of the interface specification, section
+5.11. The events that change the active values are given in the following
+table.
+
+=================  =========================================  ==================================
+Event              Clock                                      Effect
+=================  =========================================  ==================================
+commit             application clock                          flagged values copied, pending
+                                                              flags cleared
+TX advance         tx_stat.result_valid with TXR_OK after     TX_V[31:0] grows by 16 N_seg of
+                   an STS start                               the start
+RX advance         sts_res.valid without fail, outside a      RX_V[31:0] grows by 16 N_seg
+                   clock of rx_cmd.abort                      latched at acq_evt.acquired
+=================  =========================================  ==================================
+
+An advance in the clock of an application acts on the old value, and the
+application overwrites it only for a flagged value. The ok bit of each key
+structure needs no adder. V[31:0] + 16 N_seg is at most FFFFFFFF exactly
+when bits 31 down to 4 + log2 N_seg of V are not all set, so ok is
+STS_READY and one AND reduction selected by STS_SEG.
+
+The sequencer latches STS_MODE with the TX command. It gives no
+tx_cmd.drop for an STS frame, and every record of an STS frame carries zero
+octets. It latches ok and STS_READY in the clock of tx_cmd.start, when the
+transmit path takes the key, and sets ERROR.STS_KEY or ERROR.STS_LIMIT in
+the clock of the start's result when ok was clear. For a receive frame the
+host latches the same two bits at acq_evt.acquired and sets the error bits
+in the clock of the check result.
+
+A late or aborted delayed start writes its record two clocks after the
+sequencer decides the drop. A TX command can be accepted in the clock
+between, so the record's time, generation, port and antenna delay are
+copied when the drop is decided.
+
+The assertion a_sts_no_drop checks that no drop is given in STS mode,
+a_sts_refused that an STS start without ok is not answered with TXR_OK, and
+a_sts_result_alone that no check result comes with an acquisition.
+
+5 Tests
 =======
 
 The testbench (dv/unit/host) drives the APB4 port and models the transmit
@@ -87,16 +132,25 @@ host_rx        listen time-out, single and continuous modes, turnaround, TX
                start against the receiver, re-arm
 host_reset     reset in traffic and accesses in the first clock after reset,
                from a random initial state
-host_corner    commands that meet in one write or one clock
-host_random    random commands and receive events against the commit and
-               record rules
-host_limits    each frame setting limit and one past it, partial strobes, the
-               N_REP and N_CIR cross-check
+host_corner    commands that meet in one write or one clock, a TX command
+               accepted in the clock of a late drop
+host_random    random commands, receive events, STS results and key and
+               counter writes against the commit and record rules and a
+               model of the STS loads and advances
+host_limits    each frame setting limit and one past it, STS_SEG included,
+               partial strobes, the N_REP and N_CIR cross-check
 host_cir       readout reset values, PSLVERR while not readable, CIR_INFO
                fields, CIR_CTRL under all 16 strobe patterns, wait states for
                bin latencies 1 to 8, the BIN walk across 1,023 to 0, a readable
                flag that drops in a wait, reset in a wait, CIR_CTRL write and
                CIR_RE read in the first clock after reset
+host_sts       STS register reset values, key word order and write-only reads,
+               written flags under all strobes, STS_READY over key and counter
+               loads, the counter limit for each STS_SEG, TX and RX advances,
+               an advance against a commit application, a write, a read and a
+               commit request in an advance clock, late, aborted and refused
+               STS starts, a result with rx_cmd.abort, a TX start with the SFD
+               of a receive frame, RX_STS and reset
 =============  ==================================================================
 
 All of them passed in the simulator. The header test
