@@ -2939,6 +2939,45 @@ module tb_host;
       sts_rx_frame(seg, 1'b1, 1'b0, $sformatf("passing STS frame, STS_SEG %0d", seg));
       sts_rx_frame(seg, 1'b1, 1'b1, $sformatf("failing STS frame, STS_SEG %0d", seg));
     end
+
+    // A commit requested in an STS receive frame waits for its release, and a
+    // counter write in the result clock takes effect with the advance
+    rx_v = sts_rx.v;
+    wr(A_CMD, C_RX_START);
+    pulse(EV_ACQUIRED);
+    pulse(EV_SFD_FOUND);
+    next_v = random_value(32'h0000_0500);
+    write_value(A_STS_RX_V0, next_v);
+    clear_logs();
+    wr(A_CMD, C_COMMIT);
+    b = cyc + 6;
+    fork
+      begin
+        to_clock(b - 2);
+        wr_at(A_STS_RX_V0 + 12'hC, 32'h0000_0600, a);
+      end
+      begin
+        to_clock(b);
+        sts_res.valid = 1'b1;
+        sts_res.fail  = 1'b0;
+        @(negedge clk);
+        sts_res = '0;
+      end
+    join
+    check(a == b, "testbench access clock prediction");
+    check(sts_rx.v == stepped(rx_v, 2), "RX advance with a counter write in its clock");
+    wait_clocks(10);
+    check(cfg_change_clocks.size() == 0, "commit waits in an STS receive frame");
+    s = cyc + 2;
+    pulse_at(EV_RELEASED, s);
+    to_clock(s + 3);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == s + 2,
+          "commit applied in the clock after the release of an STS receive frame");
+    check(sts_rx.v == next_v, "the commit loads RX_V as it was at the request");
+    commit_idle(a);
+    rx_v = {next_v[127:32], 32'h0000_0600};
+    check(sts_rx.v == rx_v, "the next commit loads the word written after the request");
+
     rx_v = {rx_v[127:32], 32'hFFFF_FFC0};
     write_value(A_STS_RX_V0, rx_v);
     commit_idle(a);
@@ -2981,6 +3020,30 @@ module tb_host;
     to_clock(a + tx_frame_clocks + 3);
     pop_txs();
     clear_status();
+
+    // RX_STS shows a packet from the clock after it is written
+    for (int k = 0; k < 2; k++) begin
+      b = cyc + 4;
+      fork
+        begin
+          to_clock(b - 2 + k);
+          rd_at(A_RX_STS, data, a);
+        end
+        begin
+          to_clock(b);
+          rx_sts.valid       = 1'b1;
+          rx_sts.diff        = 12'sd100 + 12'(k);
+          rx_sts.quality     = 8'h11;
+          rx_evt.frame_done  = 1'b1;
+          @(negedge clk);
+          rx_sts            = '0;
+          rx_evt.frame_done = 1'b0;
+        end
+      join
+      check(a == b + k, "testbench access clock prediction");
+      check(data == ((k == 0) ? 32'h0 : 32'h0011_0065), $sformatf(
+            "RX_STS read %0d clocks after the packet: 0x%08h", k, data));
+    end
 
     // RX_STS and RX_STS_CTR follow the STS packets only
     to_clock(cyc + 1);
