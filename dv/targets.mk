@@ -38,10 +38,14 @@ BER_OFF_FRAMES   ?= 8
 RATE5_RUNS       ?= 45
 RATE5_FRAMES     ?= 30
 
+# STS check: honest frames and the early-copy attack, RUNS x FRAMES per point
+STS_RUNS         ?= 10
+STS_FRAMES       ?= 10
+
 RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeout $(TARGET_TIMEOUT)
 
 .PHONY: targets target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset \
-        target-rate5 target-rate5-model
+        target-rate5 target-rate5-model target-sts
 
 targets: target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset target-rate5 \
          target-rate5-model
@@ -160,3 +164,17 @@ target-rate5-model:
 	$(PYTHON) dv/scripts/dac_floor.py --frames 20000 --gains 32,36,40,44,48
 	$(PYTHON) dv/scripts/dac_floor.py --chain --frames 300 --gains 40 --amp-db 3,0
 	$(PYTHON) dv/scripts/dac_floor.py --chain --frames 300 --gains 36,44 --amp-db 3
+
+# ------------------------------------------------------------------------------
+# STS check
+# ------------------------------------------------------------------------------
+# Measured figures only: the requirements set no target for them.
+target-sts:
+	rm -rf $(TARGET_BUILD)/sts
+	$(PYTHON) dv/scripts/sts_targets.py runs --runs $(STS_RUNS) --frames $(STS_FRAMES) \
+	  --first-seed 3001 --out $(TARGET_BUILD)/sts/runs.yaml
+	$(RUN_TESTS) --lists $(TARGET_BUILD)/sts/runs.yaml --build $(TARGET_BUILD)/sts; \
+	  echo $$? > $(TARGET_BUILD)/sts/runs.status
+	$(PYTHON) dv/scripts/sts_targets.py score $(TARGET_BUILD)/sts \
+	  --frames $(shell echo $$(($(STS_RUNS) * $(STS_FRAMES))))
+	@test "$$(cat $(TARGET_BUILD)/sts/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }

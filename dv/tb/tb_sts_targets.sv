@@ -1,0 +1,338 @@
+// =============================================================================
+// tb_sts_targets.sv : STS check measurements over many frames
+// =============================================================================
+
+module tb_sts_targets;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import mub_tb_regs_pkg::*;
+  import mub_tb_pkg::*;
+  import mub_tb_rx_pkg::*;
+
+  `include "mub_tb_bench.svh"
+
+  localparam int          RX_DRAIN_CLOCKS = 30000;
+  localparam int          FP_WINDOW       = 56;
+  localparam logic [31:0] FP_CTRL_STS     = 32'(FP_WINDOW) << 8 | 32'h40;
+
+  // ===========================================================================
+  // Settings from plusargs
+  // ===========================================================================
+  string vec_dir;
+  string vec_name;
+  string profile;
+  string csv_path;
+  string point;
+  int    frames;
+  bit    attack;
+  real   snr_db;
+
+  // Offsets not given are drawn from the seed, up to 20 ppm either way.
+  initial begin
+    mub_tb_rng draw;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    draw = new(seed ^ 64'h5354_535F_5441_5247);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("vec_dir=%s", vec_dir)) vec_dir = ".";
+    if (!$value$plusargs("vec=%s", vec_name)) vec_name = "";
+    if (!$value$plusargs("profile=%s", profile)) profile = "single";
+    if (!$value$plusargs("csv=%s", csv_path)) csv_path = "";
+    if (!$value$plusargs("point=%s", point)) point = "point";
+    if (!$value$plusargs("frames=%d", frames)) frames = 1;
+    attack = $test$plusargs("attack");
+    if (!$value$plusargs("snr_db=%f", snr_db)) snr_db = -15.0;
+    if (!$value$plusargs("ppm_a=%f", ppm_a)) ppm_a = -20.0 + 40.0 * draw.uniform();
+    if (!$value$plusargs("ppm_b=%f", ppm_b)) ppm_b = -20.0 + 40.0 * draw.uniform();
+    clock_skew_ns = 2.0 * CLOCK_PERIOD_NS * draw.uniform();
+    if (!$value$plusargs("carrier_ratio=%f", carrier_ratio)) carrier_ratio = 8.0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles))
+      max_cycles = 100_000 * longint'(frames) + 200_000;
+  end
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // Only the path from A to B carries a signal. It comes from A's DAC or,
+  // for the attack, from the vector file played in A's place.
+  mub_tb_rng          chan_rng;
+  mub_tb_rx_source    source;
+  mub_tb_rx_clock_map b_map;
+  real                first_delay_ns;
+
+  function automatic void build_env();
+    build_agents();
+    chan_rng = new_channel(1);
+    front[0] = new("A", vifs[0], null);
+    front[1] = new("B", vifs[1], channel[1]);
+  endfunction
+
+  task automatic take_channel();
+    source = new("A to B", dev_a);
+    fork
+      source.run_source();
+    join_none
+    @(posedge dev_a.clk);
+    channel[1].source   = source;
+    source.relay_on     = !attack;
+    b_map               = new(dev_b);
+  endtask
+
+  // A fresh delay and fresh phases for every frame, the first path uniform
+  // in 20 to 30 ns so that its sub-sample part is uniform.
+  function automatic void draw_channel();
+    first_delay_ns = 20.0 + 10.0 * chan_rng.uniform();
+    channel[1].clear_taps();
+    case (profile)
+      "first_path": begin
+        channel[1].add_tap(first_delay_ns, 0.5, 2.0 * PI * chan_rng.uniform());
+        channel[1].add_tap(first_delay_ns + 10.0, 1.0, 2.0 * PI * chan_rng.uniform());
+        channel[1].normalise();
+      end
+      "single": channel[1].add_tap(first_delay_ns, 1.0, 2.0 * PI * chan_rng.uniform());
+      default: begin
+        $display("TEST FAILED");
+        $fatal(1, "unknown channel profile '%s'", profile);
+      end
+    endcase
+    set_channel_offsets(1);
+  endfunction
+
+  // Mean noiseless power per sample at B's input from sample start on,
+  // through the drawn taps and pulse, as the timestamp measurements take it.
+  function automatic real section_power(mub_tb_tx_vec vec, int start);
+    mub_tb_dac_mon fake;
+    mub_tb_channel path;
+    int            skip, count, used;
+    real           sum, re, im, offset, ts;
+    skip  = vec.dac_re.size() - vec.samples;
+    count = vec.samples - start < 16000 ? vec.samples - start : 16000;
+    fake  = new("power", dev_a);
+    for (int i = 0; i < count; i++) begin
+      fake.ring_re[i] = real'(vec.dac_re[skip+start+i]);
+      fake.ring_im[i] = real'(vec.dac_im[skip+start+i]);
+    end
+    fake.samples_seen = longint'(count);
+    fake.last_active  = longint'(count) - 1;
+    path              = new(fake, 0.0, dev_a.clk_period, chan_rng);
+    path.tap_delay    = channel[1].tap_delay;
+    path.tap_re       = channel[1].tap_re;
+    path.tap_im       = channel[1].tap_im;
+    ts                = dev_a.clk_period / 3.0;
+    offset            = chan_rng.uniform();
+    sum               = 0.0;
+    used              = 0;
+    for (int i = 16; i < count - 16; i++) begin
+      path.sample_at(first_delay_ns + (real'(i) + offset) * ts, re, im);
+      sum += re * re + im * im;
+      used++;
+    end
+    return sum / real'(used);
+  endfunction
+
+  // ===========================================================================
+  // Checkers
+  // ===========================================================================
+  mub_tb_rx_pkt rx_done_b[$];
+
+  task automatic rx_checker();
+    mub_tb_rx_pkt pkt;
+    forever begin
+      wait_clock(1);
+      while (sink[1].packets.size() > 0) begin
+        pkt = sink[1].packets.pop_front();
+        check_rx_format("B", pkt, 1'b1);
+        rx_done_b.push_back(pkt);
+      end
+    end
+  endtask
+
+  task automatic frame_end_watch();
+    int seen;
+    seen = 0;
+    forever begin
+      wait_clock(0);
+      if (mon[0].frame_count != seen) begin
+        seen = mon[0].frame_count;
+        mac[0].frame_ended();
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // STS vector and sessions
+  // ===========================================================================
+  logic [127:0] key;
+  logic [127:0] v;
+  int           code;
+  int           n_seg;
+  int           advance;
+
+  function automatic void read_session(mub_tb_tx_vec vec);
+    longint keys[string];
+    if (!read_frame_keys(vec.dir, keys)) return;
+    if (!keys.exists("sts_seg") || !keys.exists("n_seg") || !keys.exists("key3")
+        || !keys.exists("v3")) begin
+      $display("TEST FAILED");
+      $fatal(1, "%s holds no STS frame", vec.dir);
+    end
+    for (int i = 0; i < 4; i++) begin
+      key[127 - 32 * i -: 32] = 32'(keys[$sformatf("key%0d", i)]);
+      v[127 - 32 * i -: 32]   = 32'(keys[$sformatf("v%0d", i)]);
+    end
+    code    = int'(keys["sts_seg"]);
+    n_seg   = int'(keys["n_seg"]);
+    advance = keys.exists("advance") ? int'(keys["advance"]) : 0;
+  endfunction
+
+  // B is reset before every frame, so every frame starts from the same
+  // receiver state, and takes the session with RX_V on the frame's counter.
+  task automatic prepare_receiver(mub_tb_tx_vec vec);
+    reset_device(1, 8);
+    mac[1].shadow.n_rep          = vec.n_rep;
+    mac[1].shadow.rx_continuous  = 1'b0;
+    mac[1].shadow.antenna        = rng.range(0, 1);
+    mac[1].shadow.ant_delay[0]   = 16'(rng.next());
+    mac[1].shadow.ant_delay[1]   = 16'(rng.next());
+    mac[1].shadow.carrier_halves = int'(carrier_ratio * 2.0);
+    mac[1].shadow.sts_mode       = 1'b1;
+    mac[1].shadow.sts_seg        = code;
+    mac[1].write_sts_key(key);
+    mac[1].write_sts_tx_v(v);
+    mac[1].write_sts_rx_v(v);
+    mac[1].write_shadow();
+    mac[1].commit();
+    apb[1].write(REG_FP_CTRL, FP_CTRL_STS);
+  endtask
+
+  // A sends every frame on the same counter, loaded again before the frame
+  task automatic prepare_sender();
+    mac[0].write_sts_tx_v(v);
+    mac[0].commit();
+  endtask
+
+  // ===========================================================================
+  // Measurement
+  // ===========================================================================
+  // One line per frame: the point, the frame, B's flags, STS_FAIL, STS_DIFF,
+  // quality, and the errors of the RX timestamp and of the STS time
+  // (timestamp plus STS_DIFF) against the true time, all in time units. The
+  // true time is the arrival of the first path's SFD reference at B, less
+  // the antenna delay of B's port. For the attack that path is the copy's.
+  task automatic test_sts();
+    mub_tb_tx_vec vec;
+    int           fd;
+    int           measured;
+    vec = new({vec_dir, "/", vec_name});
+    if (vec_name == "" || !vec.load()) begin
+      $display("TEST FAILED");
+      $fatal(1, "vector set '%s' unreadable", vec_name);
+    end
+    read_session(vec);
+    fd = $fopen(csv_path, "w");
+    if (fd == 0) begin
+      $display("TEST FAILED");
+      $fatal(1, "cannot write '%s'", csv_path);
+    end
+
+    // A's session, once
+    mac[0].shadow.n_rep          = vec.n_rep;
+    mac[0].shadow.carrier_halves = int'(carrier_ratio * 2.0);
+    mac[0].shadow.sts_mode       = 1'b1;
+    mac[0].shadow.sts_seg        = code;
+    mac[0].write_sts_key(key);
+    mac[0].write_sts_tx_v(v);
+    mac[0].write_sts_rx_v(v);
+    mac[0].write_shadow();
+    mac[0].commit();
+    take_channel();
+    note($sformatf("STS run %s: %0d frames, profile %s, %.1f dB per sample, N_seg %0d, %s, A %.3f ppm, B %.3f ppm",
+                   point, frames, profile, snr_db, n_seg, attack ? "attack" : "honest", ppm_a,
+                   ppm_b));
+
+    measured = 0;
+    for (int f = 0; f < frames; f++) begin
+      mub_tb_dac_frame frame;
+      mub_tb_rx_pkt    pkt;
+      logic [39:0]     truth;
+      longint          ts_error;
+      longint          sts_error;
+      int              clocks;
+      real             power;
+
+      // B's reset restarts its device time, so the time map is taken after it
+      prepare_receiver(vec);
+      b_map.capture();
+      draw_channel();
+      // the SNR is taken against the preamble of an honest frame, and against
+      // the real frame's STS chips (the same power) behind the attack's copy
+      power = section_power(vec, attack ? vec.sfd_offset + advance + 1024 : 0);
+      channel[1].noise_on    = 1'b1;
+      channel[1].noise_sigma = $sqrt(power / $pow(10.0, snr_db / 10.0) / 2.0);
+      mac[1].rx_start();
+
+      if (attack) begin
+        source.pause(300);
+        source.play(vec, 1.0);
+        while (!source.idle()) @(posedge dev_a.clk);
+      end else begin
+        prepare_sender();
+        mac[0].tx_start(0);
+        mon[0].wait_frame(vec.samples / 3 + 3000, frame);
+        void'(compare_dac("A", frame, vec));
+        mac[0].check_tx_status(frame, vec.sfd_offset);
+      end
+
+      clocks = 0;
+      while (rx_done_b.size() == 0 && clocks < RX_DRAIN_CLOCKS) begin
+        wait_clock(1);
+        clocks++;
+      end
+      if (rx_done_b.size() == 0) begin
+        fail($sformatf("frame %0d: no packet from B", f));
+        continue;
+      end
+      pkt       = rx_done_b.pop_front();
+      truth     = b_map.time_at(arrival_ns(dev_a, source.starts[$] + vec.sfd_offset,
+                                           first_delay_ns))
+                  - 40'(mac[1].active.ant_delay[mac[1].active.antenna]);
+      ts_error  = time_diff(pkt.timestamp(), truth);
+      sts_error = time_diff(pkt.timestamp() + 40'(longint'(pkt.sts_diff())), truth);
+      if (pkt.octets.size() != 0 || pkt.rate() != 0 || pkt.payload_len() != 0)
+        fail($sformatf("frame %0d: not an STS packet", f));
+      $fwrite(fd, "%s,%0d,%0d,%04h,%0d,%0d,%0d,%0d,%0d\n", point, seed, f, pkt.flags(),
+              pkt.flags()[FLAG_STS_FAIL], pkt.sts_diff(), pkt.quality(), ts_error, sts_error);
+      note($sformatf("frame %0d: first path %.3f ns, power %.2f, flags %h, STS_DIFF %0d, quality %0d, timestamp error %0d, STS error %0d",
+                     f, first_delay_ns, power, pkt.flags(), pkt.sts_diff(), pkt.quality(),
+                     ts_error, sts_error));
+      measured++;
+    end
+    $fclose(fd);
+    if (measured != frames) fail($sformatf("%0d of %0d frames measured", measured, frames));
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+  initial begin
+    start_bench();
+    fork
+      frame_end_watch();
+      rx_checker();
+      watchdog();
+    join_none
+
+    start_devices();
+
+    case (test_name)
+      "sts":   test_sts();
+      default: fail($sformatf("unknown test '%s'", test_name));
+    endcase
+
+    repeat (200) @(posedge dev_a.clk);
+    if (mac[0].expected.size() != 0)
+      fail($sformatf("%0d TX commands without a status record", mac[0].expected.size()));
+    finish_test();
+  end
+
+endmodule
