@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# sts_rx_case.py : one STS receive check case from the reference model
+# ==============================================================================
+"""Complete a received STS frame of sts_model_vectors.py rx for the testbench.
+
+The folder given with --vec holds samples.txt, frame.txt, corr.txt and
+result.txt. This script draws the frame's settings from the seed (index
+shift, lane phase, drift, antenna delay, the RX timestamp and the pass rule),
+runs the model's receiver on the recorded samples with the chips the
+receiver will use, and writes case.txt (key=value, decimal) and expect.txt
+(one line per lag: re and im of A[t]); key and v are 32 hex digits. With --wrong-key the receiver's key
+differs from the sender's in one bit.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from mub_model import sts  # noqa: E402
+from mub_model.rx_float import (TIME_MOD, sts_check, sts_correlate,  # noqa: E402
+                                sts_first_path, sts_time)
+
+INDEX_MOD = 1 << 34
+DRIFT_LIMIT = (1 << 23) - 1
+FP_LIMIT = 3584
+
+
+def read_pairs(path):
+    values = {}
+    for line in Path(path).read_text().splitlines():
+        if "=" in line:
+            name, value = line.split("=", 1)
+            values[name.strip()] = int(value.strip(), 0)
+    return values
+
+
+def register_value(frame, name):
+    return sum(frame[f"{name}{i}"] << (32 * (3 - i)) for i in range(4))
+
+
+def parse_arguments(argv):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--vec", type=Path, required=True, help="folder of the rx vectors")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--drift", type=int, help="tl.drift, 2^-36 sample per sample")
+    parser.add_argument("--shift", type=int, help="added to every sample index")
+    parser.add_argument("--offset", type=int, default=0,
+                        help="STS first path less the RX timestamp, 1/64 sample")
+    parser.add_argument("--tol", type=int, default=32, help="STS_TOL")
+    parser.add_argument("--min-qual", type=int, default=32, help="STS_MIN_QUAL")
+    parser.add_argument("--ts-invalid", action="store_true")
+    parser.add_argument("--fp-offset", type=int, help="preamble first-path offset")
+    parser.add_argument("--not-ok", action="store_true", help="counter value not usable")
+    parser.add_argument("--wrong-key", action="store_true")
+    return parser.parse_args(argv)
+
+
+def main(argv=None):
+    args = parse_arguments(argv)
+    rng = np.random.default_rng(args.seed + 7919)
+    frame = read_pairs(args.vec / "frame.txt")
+    n_seg = frame["n_seg"]
+    thresh = frame["sts_thresh"]
+    floor = frame["sts_floor"]
+    key = register_value(frame, "key")
+    v = register_value(frame, "v")
+
+    rows = [line.split() for line in (args.vec / "samples.txt").read_text().splitlines()]
+    samples = np.array([int(a) + 1j * int(b) for a, b in rows])
+    sfd_model = frame["sfd_idx"] - frame["first_idx"]
+
+    rx_key = key ^ (1 << int(rng.integers(0, 128))) if args.wrong_key else key
+    chips = sts.chips(rx_key, v, n_seg)
+    correlation, energy = sts_correlate(samples, sfd_model, chips, n_seg)
+    result = sts_first_path(correlation, energy, thresh, floor)
+
+    shift = int(rng.integers(0, INDEX_MOD)) if args.shift is None else args.shift
+    drift = int(rng.integers(-DRIFT_LIMIT, DRIFT_LIMIT + 1)) if args.drift is None else args.drift
+    ant_delay = int(rng.integers(0, 1 << 16))
+    fp_offset = int(rng.integers(0, FP_LIMIT + 1)) if args.fp_offset is None else args.fp_offset
+    sfd_port = (frame["sfd_idx"] + shift) % INDEX_MOD
+
+    if result.found:
+        ts_sts = sts_time(sfd_port, result, drift, n_seg, ant_delay) % TIME_MOD
+    else:
+        ts_sts = int(rng.integers(0, TIME_MOD))
+    ts = (ts_sts - args.offset) % TIME_MOD
+    check = sts_check(result, ts_sts, ts, args.tol, args.min_qual, not args.ts_invalid,
+                      fp_offset, not args.not_ok)
+
+    values = dict(
+        n_seg=n_seg, sts_seg=frame["sts_seg"], thresh=thresh, floor=floor,
+        first_idx=frame["first_idx"], sfd_idx=frame["sfd_idx"], samples=len(samples),
+        shift=shift, phase=int(rng.integers(0, 3)), drift=drift, ant_delay=ant_delay,
+        ts=ts, ts_invalid=int(args.ts_invalid), fp_offset=fp_offset, tol=args.tol,
+        min_qual=args.min_qual, ok=int(not args.not_ok),
+        key=f"{rx_key:032x}", v=f"{v:032x}",
+        energy=int(energy), found=int(result.found),
+        peak_lag=result.peak_lag if result.found else 0, delta=result.fraction,
+        ts_sts=ts_sts, diff=check.diff, quality=check.quality, fail=int(check.fail))
+    (args.vec / "case.txt").write_text("".join(f"{k}={val}\n" for k, val in values.items()))
+    (args.vec / "expect.txt").write_text("".join(
+        f"{int(a.real)} {int(a.imag)}\n" for a in correlation))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
