@@ -102,6 +102,21 @@ well before the segment starts. An rx_cmd.abort, a tl.abort or a
 tl.frame_start clears the frame in progress, and no result of that frame
 is given afterwards.
 
+4.3 Implementation
+------------------
+
+mub_sts_corr keeps everything in flops and uses no RAM. A window of 66
+chip positions, each with its enable, its chip sign and a chip-start
+flag, shifts by three samples every clock. Lane i of a clock meets lag
+slot l at window slot 2 - i + l, so each lag slot forms the signed sum of
+its three samples (10 bits per rail, registered) and adds it to its
+22-bit accumulator, 64 lags by 2 rails. Even window positions take a new
+chip from the generator and odd ones repeat it, so the unit takes 0 to 2
+chips per clock. The energy adds the squared pair sums of the three
+pairs that end on the lanes of a clock (lane 0 pairs with lane 2 of the
+clock before), gated by the chip-start flag of lag zero, into a 30-bit
+sum.
+
 5 First path and result
 =======================
 
@@ -143,8 +158,9 @@ M[t_m + 1]), the fraction in 1/64 sample is
 and delta is zero when t_m is -56 or w is not positive. This is the
 three-point fit of the triangle that a chip held for two samples gives
 against the two-sample pair sum, rounded to the nearest 1/64 sample and
-limited to half a sample. The quotient comes from a pipelined restoring
-divider with six quotient bits.
+limited to half a sample. The quotient comes from a restoring divider
+that makes one of its six quotient bits per clock, which is enough for
+one division per frame.
 
 5.3 Time and difference
 -----------------------
@@ -203,7 +219,19 @@ first rule of section 5.1 at its reset value needs a quality above 32.
 The pass rule is that of the interface specification, section 5.11.3.
 When the frame may not use its counter value (i_sts.ok clear at
 tl.frame_start) or no lag is over the threshold, STS_DIFF and the quality
-are zero and the frame fails.
+are zero and the frame fails. A frame whose generator fell behind the
+correlator also fails. This is not expected after the generator's lead,
+and the assertion chips_in_time_a checks that it never happens.
+
+5.5 Read-out
+------------
+
+mub_sts_fp reads the accumulators as a ring that turns one lag per clock
+towards slot 0. The first pass of 64 clocks finds P_max, and the second
+searches t_f and t_m on the stream of lags. P is formed exactly in a
+three-stage pipeline, each rail squared in two halves (x = 2^11 h + l).
+drift_corr takes one registered 24 by 16 bit multiply and a registered
+rounding shift.
 
 6 Timing
 ========
@@ -217,14 +245,22 @@ AES block, start to o_done                   11
 AES blocks back to back                      one every 10
 Generator, i_start to the first chips        13
 Generator, i_start to two chips every clock  16 (LEAD_CLOCKS)
+Last needed sample to sts_res.valid          148 or 149, later when ts is
+                                             late
 ===========================================  ==============================
+
+The latency of the result was read from the 39 runs of ``make test-sim
+TESTS=unit_sts``, all of which passed. In the 19 runs that report it, the
+result came 148 or 149 clocks after the last needed sample, and 156 in
+sts_rx_late_ts, where ts arrives after the correlation.
 
 STS_CTRL is sampled in the clock in which smp carries sample
 sfd_idx + 5120 N_seg + 6, the last sample of the frame that any lag
 needs. The search starts from there, and sts_res.valid follows once the
-powers, the search, the fit and the divider are done. The result always
-comes before tl.release_fe, which passes sample sfd_idx + 5120 N_seg +
-1023, about 339 clocks after the last needed sample.
+powers, the search, the fit and the divider are done and ts of the frame
+has arrived. The result must come before tl.release_fe, which passes
+sample sfd_idx + 5120 N_seg + 1023, about 339 clocks after the last
+needed sample.
 
 7 Word lengths
 ==============
@@ -237,6 +273,7 @@ Quantity                       Bits     Range
 =============================  =======  ======================================
 Sample rail r                  8        signed, +-127
 Pair sum rail q                9        signed, +-254
+Lag term per clock, rail       10       signed, three samples
 Correlation rail A             22       signed, 254 x 8,192 at most
 Lag power P                    43       unsigned, at most 8.66e12
 Energy E                       30       unsigned, 8,192 x 2 x 254^2 at most
