@@ -403,9 +403,9 @@ list of dv/tests/top.yaml until the receive side of the unit is built.
      - The noise reference is the received energy E, the exact
        expectation of the power at an empty lag, and a lag must also
        reach the largest power shifted right by STS_FLOOR.
-     - Not yet written: a test that measures the rate of early false
-       first paths at high SNR and at -15 dB per sample. The rate is not
-       yet stated.
+     - make target-sts scores early first paths of honest frames over
+       seven points. It has not yet run on an RTL that sends and checks
+       STS frames, so no rate is stated.
    * - S8
      - A first path 40 samples ahead of the strongest. The preamble
        search finds it, but the STS lags -32 to +15 do not reach it and
