@@ -17,10 +17,11 @@
   localparam logic [15:0] STS_ANT_DELAY[2] = '{16'd150, 16'd420};
   localparam int          STS_FP_WINDOW    = 56;
   localparam int          STS_TOL          = 32;
-  localparam int          STS_MIN_QUAL     = 32;
 
   mub_tb_tx_vec sts_vecs[$];
   sts_info_t    sts_infos[$];
+  mub_tb_tx_vec data_vecs[$];
+  int           sts_min_qual = 32;
 
   function automatic logic [127:0] sts_words(longint keys[string], string name);
     logic [127:0] value;
@@ -50,22 +51,33 @@
     return 1;
   endfunction
 
-  // every vector of +vecs, in order
+  // every vector of +vecs, in order, STS frames and data frames apart
   task automatic sts_load_vecs();
     string names[$];
     vec_names(names);
     foreach (names[i]) begin
       mub_tb_tx_vec vec;
       sts_info_t    info;
+      longint       keys[string];
       vec = load_vec(names[i]);
+      if (!read_frame_keys(vec.dir, keys)) continue;
+      if (!keys.exists("sts_seg")) begin
+        data_vecs.push_back(vec);
+        continue;
+      end
       if (!sts_read_info(vec, info)) begin
         $display("TEST FAILED");
-        $fatal(1, "vector set %s holds no STS frame", names[i]);
+        $fatal(1, "vector set %s holds no whole STS frame", names[i]);
       end
       sts_vecs.push_back(vec);
       sts_infos.push_back(info);
     end
   endtask
+
+  // a cover point that counts only when no check failed since errors_before
+  function automatic void cover_if_clean(string name, int unsigned errors_before);
+    if (error_count == errors_before) cover_hit(name);
+  endfunction
 
   // ===========================================================================
   // Sessions
@@ -143,6 +155,8 @@
     longint      ts_error;
     longint      sts_error;
     int          diff;
+    int unsigned errors_before;
+    errors_before = error_count;
     flags = pkt.flags();
     diff  = pkt.sts_diff();
     note($sformatf("%s: flags %h, STS_DIFF %0d, quality %0d, timestamp %h", label, flags, diff,
@@ -161,7 +175,7 @@
       fail($sformatf("%s: antenna %0d in the trailer", label, pkt.antenna()));
 
     // pass rule of the interface specification, 5.11.3
-    if (!flags[FLAG_STS_FAIL] && (diff > STS_TOL || diff < -STS_TOL || pkt.quality() < STS_MIN_QUAL
+    if (!flags[FLAG_STS_FAIL] && (diff > STS_TOL || diff < -STS_TOL || pkt.quality() < sts_min_qual
                                   || flags[FLAG_TS_INVALID] || pkt.fp_offset() > 64 * 56))
       fail($sformatf("%s: STS_FAIL clear with STS_DIFF %0d, quality %0d, FP_OFFSET %0d", label,
                      diff, pkt.quality(), pkt.fp_offset()));
@@ -185,7 +199,13 @@
       if (!found && (diff != 0 || pkt.quality() != 0))
         fail($sformatf("%s: STS_DIFF %0d and quality %0d with no lag over the threshold", label,
                        diff, pkt.quality()));
-      if (flags[FLAG_STS_FAIL]) cover_hit("sts_fail");
+      if (flags[FLAG_STS_FAIL]) begin
+        cover_hit("sts_fail");
+        if (diff > STS_TOL || diff < -STS_TOL) cover_hit("sts_fail_tol");
+        else if (diff == 0 && pkt.quality() == 0 && !flags[FLAG_ABORTED])
+          cover_hit("sts_fail_no_path");
+        else if (pkt.quality() < sts_min_qual) cover_hit("sts_fail_quality");
+      end
     end
 
     // RX_STS and RX_STS_CTR are loaded from the packet
@@ -200,6 +220,7 @@
     // B's counter advances only on a pass
     if (expect_pass && !flags[FLAG_ABORTED]) mac[1].advance_sts_rx(n_seg);
     mac[1].check_sts_state(label);
+    if (flags[FLAG_STS_FAIL]) cover_if_clean("sts_rx_ctr_kept_on_fail", errors_before);
   endtask
 
   task automatic sts_wait_packet(string label, int limit, output mub_tb_rx_pkt pkt);
@@ -284,7 +305,7 @@
   task automatic test_sts_mismatch();
     logic [127:0] v;
     sts_load_vecs();
-    if (sts_vecs.size() < 4) fail("mismatch test needs four consecutive frames");
+    if (sts_vecs.size() < 6) fail("mismatch test needs six consecutive frames");
     sts_listen(~sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     sts_exchange("wrong key", sts_vecs[0], sts_infos[0], 1'b0, 1'b0);
@@ -305,6 +326,18 @@
     mac[1].commit();
     sts_exchange("other sender identifier", sts_vecs[3], sts_infos[3], 1'b0, 1'b0);
     cover_hit("sts_mismatch");
+
+    // matching frame under a quality limit no path reaches, then a pass
+    sts_min_qual = 255;
+    apb[1].write(REG_STS_CTRL, STS_CTRL_RESET | 32'hFF << STS_MIN_QUAL_LSB);
+    mac[1].write_sts_rx_v(sts_infos[4].v);
+    mac[1].commit();
+    sts_exchange("quality under STS_MIN_QUAL", sts_vecs[4], sts_infos[4], 1'b0);
+    sts_min_qual = 32;
+    apb[1].write(REG_STS_CTRL, STS_CTRL_RESET);
+    mac[1].write_sts_rx_v(sts_infos[5].v);
+    mac[1].commit();
+    sts_exchange("resynchronised", sts_vecs[5], sts_infos[5], 1'b1);
   endtask
 
   // Commits with and without counter writes, a key load without counters,
@@ -342,7 +375,12 @@
     apb[0].write(REG_ERROR, 32'h0000_003F);
     mac[0].write_sts_key(sts_infos[2].key);
     mac[0].commit();
-    mac[0].check_sts_state("after a key load alone");
+    begin
+      int unsigned errors_before;
+      errors_before = error_count;
+      mac[0].check_sts_state("after a key load alone");
+      cover_if_clean("sts_key_clears_ready", errors_before);
+    end
     mac[0].tx_start(0, TXR_BAD_LEN);
     mac[0].check_tx_status(null, 0);
     apb[0].read(REG_ERROR, errors);
@@ -377,10 +415,12 @@
     logic [31:0]     status;
     int              sts_start;
     sts_load_vecs();
-    if (sts_vecs.size() < 4) fail("abort test needs four consecutive frames");
+    if (sts_vecs.size() < 4 || data_vecs.size() != 1)
+      fail("abort test needs four consecutive frames and a data frame");
     sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0, 1'b1);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     sts_start = sts_vecs[0].sfd_offset + 1024;
+    src[0].send_vec(data_vecs[0]);
 
     // A stops inside the first segment's chips
     ctr = mac[1].sts_active.rx_v[31:0];
@@ -393,7 +433,14 @@
     mon[0].wait_frame(8, frame);
     if (frame == null) fail("A still sending 8 clocks after an abort");
     mac[0].check_tx_status(null, 0);
-    mac[0].check_sts_state("after an abort inside the STS");
+    begin
+      int unsigned errors_before;
+      errors_before = error_count;
+      mac[0].check_sts_state("after an abort inside the STS");
+      cover_if_clean("sts_tx_ctr_advance_on_abort", errors_before);
+    end
+    apb[0].read(REG_STATUS, status);
+    if (!status[STATUS_PKT_READY]) fail("A's data packet left the buffer at an STS abort");
     cover_hit("sts_abort_tx");
     sts_wait_packet("frame aborted by A", 20000, pkt);
     if (pkt != null) begin
@@ -439,6 +486,18 @@
     mac[1].write_sts_rx_v(sts_infos[3].v);
     mac[1].commit();
     sts_exchange("frame after B's abort", sts_vecs[3], sts_infos[3], 1'b1);
+
+    // the packet written before the aborted frame goes out whole, with B stopped
+    mac[1].command(CMD_RX_STOP);
+    mac[0].shadow.sts_mode = 1'b0;
+    mac[0].shadow.rate     = data_vecs[0].rate;
+    mac[0].shadow.mhr_len  = data_vecs[0].mhr_len;
+    mac[0].write_shadow();
+    mac[0].commit();
+    mac[0].tx_start(data_vecs[0].mhr_len + data_vecs[0].payload_len);
+    mon[0].wait_frame(frame_clocks(data_vecs[0]), frame);
+    if (compare_dac("A", frame, data_vecs[0])) cover_hit("sts_abort_keeps_packet");
+    mac[0].check_tx_status(frame, data_vecs[0].sfd_offset);
   endtask
 
   // A data packet written before an STS frame stays buffered through it and
@@ -451,21 +510,22 @@
     logic [31:0]     status;
     logic [31:0]     ctr;
     logic [39:0]     truth;
-    string           names[$];
-    vec_names(names);
-    if (names.size() != 2) fail("STS-then-data test needs an STS vector and a data vector");
-    begin
-      mub_tb_tx_vec vec;
-      sts_info_t    info;
-      vec = load_vec(names[0]);
-      if (!sts_read_info(vec, info)) return;
-      sts_vecs.push_back(vec);
-      sts_infos.push_back(info);
-    end
-    data = load_vec(names[1]);
+    sts_load_vecs();
+    if (sts_vecs.size() != 1 || data_vecs.size() != 1)
+      fail("STS-then-data test needs an STS vector and a data vector");
+    data = data_vecs[0];
     sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     src[0].send_vec(data);
+
+    // a late STS start writes LATE with zero octets, advances nothing and
+    // leaves the packet
+    mac[0].tx_start_at(dev_a.dev_time - 40'(192 * 1000), 0, TXR_LATE);
+    mac[0].check_tx_status(null, 0);
+    mac[0].check_sts_state("after a late STS start");
+    apb[0].read(REG_STATUS, status);
+    if (!status[STATUS_PKT_READY]) fail("A's data packet left the buffer at a late STS start");
+    else cover_hit("sts_tx_late");
 
     // the STS frame leaves the packet in place
     ctr = mac[1].sts_active.rx_v[31:0];
