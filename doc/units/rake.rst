@@ -356,6 +356,12 @@ takes it over when the previous frame has ended, so acquisition may start
 the next frame while this one drains. A new tl.frame_start replaces an
 unfinished collecting copy, and tl.abort clears it.
 
+An STS frame (cfg.sts_mode set at tl.frame_start, air interface
+specification, section 12) has no header or payload. tl.frame_start does
+not open the collecting copy for it, so its SFD and fingers start no frame
+and no symbol leaves the unit. A frame that is still draining is not
+affected.
+
 An estimate with no pair at all sends i_fingers.valid with no finger in
 use. The collecting copy then takes one finger of unit weight (tap 2^14 +
 0j) on bin 257, the second sample of the tracked path's chips, so the
@@ -496,6 +502,9 @@ stop                rxhdr.stop three symbols into block 9, then a clean frame
 stray               SFD and fingers with no open frame, then after tl.abort and
                     after rx_cmd.abort, none of which may start a frame, then
                     a clean three-path frame
+sts                 a three-path frame started with cfg.sts_mode set, whose SFD
+                    and fingers may start nothing, then a clean three-path
+                    frame
 reset               reset for 20 clocks four symbols into block 11, then a
                     three-path frame
 back_to_back        the second frame's SFD and fingers arrive while the first

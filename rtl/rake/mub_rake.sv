@@ -98,8 +98,9 @@ module mub_rake
       if (i_tl.frame_start || (i_tl.pair && i_tl.est_start && next_open_r)) begin
         next_frac0_r <= i_tl.peak_frac;
       end
+      // An STS frame has no header or payload, so it is never opened
       if (i_tl.frame_start) begin
-        next_open_r         <= 1'b1;
+        next_open_r         <= !i_cfg.sts_mode;
         next_recip_r        <= ratio_recip(i_cfg.carrier_ratio2);
         next_have_sfd_r     <= 1'b0;
         next_have_fingers_r <= 1'b0;

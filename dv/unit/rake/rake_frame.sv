@@ -103,6 +103,8 @@ package rake_frame_pkg;
     // No symbol may come from a frame that was never opened or was aborted
     // before its SFD
     bit     silent;
+    // Received as an STS frame, which the rake never opens
+    bit     sts;
 
     // Finger set given to the DUT
     int     bin                [FINGER_SLOTS];
@@ -154,6 +156,7 @@ package rake_frame_pkg;
       this.t_tl_abort         = -1;
       this.t_cmd_abort        = -1;
       this.silent             = 0;
+      this.sts                = 0;
     endfunction
 
     // Random data, fixed pilots, then chip 16j+m = B[j][m] q[m]

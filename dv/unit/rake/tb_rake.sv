@@ -372,6 +372,18 @@ module tb_rake;
         add_three_paths(fr);
         frames.push_back(fr);
       end
+      // An STS frame with its SFD and fingers is not despread, and a clean
+      // frame follows
+      "sts": begin
+        fr        = new("sts", 20, 64'd40000);
+        fr.sts    = 1;
+        fr.silent = 1;
+        add_three_paths(fr);
+        frames.push_back(fr);
+        fr = new("after_sts", 20, 64'd40000 + 20 * 512 + 12000);
+        add_three_paths(fr);
+        frames.push_back(fr);
+      end
       // Next frame acquired while the first drains
       "back_to_back": begin
         fr = new("first", 24, 64'd40000);
@@ -471,6 +483,7 @@ module tb_rake;
         tl.peak_frac       <= 6'(frames[f].frac_start);
         cfg.carrier_ratio2 <= 5'(frames[f].ratio2);
         cfg.n_cir          <= 7'(frames[f].est_pairs);
+        cfg.sts_mode       <= frames[f].sts;
       end
       for (int n = 0; n < frames[f].pair_time.size(); n++) begin
         if (hit(frames[f].pair_time[n], idx)) begin
