@@ -233,13 +233,22 @@ sfd                 with the pair that completes the SFD, with sfd_idx.
                     acq_evt.sfd_found pulses with it
 release_fe          when the front end passes rxhdr.end_idx + 1,024, or in
                     the clock after rxhdr.stop. acq_evt.released pulses
-                    with it
+                    with it. An STS frame takes sfd_idx + 5120 N_seg - 1
+                    as its end instead (below)
 abort               at an SFD time-out, a rejected coarse offset, a lost lock
                     or an rx abort before the SFD
 ==================  ============================================================
 
 fectl.hold_dc and fectl.hold_agc are high from the pair with est_start
 until release_fe or any restart.
+
+An STS frame (cfg.sts_mode set at tl.frame_start, air interface
+specification, section 12) has no header, so the back end sends no rxhdr
+for it. At its SFD the frame's end is set to sfd_idx + 5120 N_seg - 1, the
+last sample of its last segment, and release_fe follows when the front end
+passes that end plus 1,024 samples, as for a frame with a header. N_seg is
+taken from cfg.sts_seg with the other settings at tl.frame_start. The holds
+therefore stay on over the whole STS.
 
 8 Restarts
 ==========
@@ -401,6 +410,10 @@ acq_sfd_level              SFD pairs at 0.4 of the preamble's amplitude refused,
                            frame ended at the SFD time-out, then SFD pairs at 0.7
                            accepted with the frame checks, at -3 dB per sample
 acq_basic_randinit         acq_basic from a random initial state of mub_acq
+acq_sts                    STS frames of 1, 2 and 4 segments with the frame checks,
+                           release_fe within three clocks of the front end passing
+                           sfd_idx + 5120 N_seg + 1,023 with no rxhdr, then a frame
+                           with a header released on rxhdr.end_idx
 =========================  ============================================================
 
 The frame checks are: every tracked peak within one sample of the

@@ -8,7 +8,8 @@ module mub_acq
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
-    // Only N_rep, the carrier ratio, the threshold and the sample lanes are read
+    // Only N_rep, the carrier ratio, the STS settings, the threshold and the
+    // sample lanes are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  mub_cfg_s     i_cfg,
     input  mub_live_s    i_live,
@@ -139,6 +140,8 @@ module mub_acq
       .i_rst_n         (i_rst_n),
       .i_n_rep         (i_cfg.n_rep),
       .i_carrier_ratio2(i_cfg.carrier_ratio2),
+      .i_sts_mode      (i_cfg.sts_mode),
+      .i_sts_seg       (i_cfg.sts_seg),
       .i_rx_cmd        (i_rx_cmd),
       .i_smp_idx       (i_smp.idx),
       .i_rxhdr         (i_rxhdr),

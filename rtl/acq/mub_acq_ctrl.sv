@@ -10,6 +10,8 @@ module mub_acq_ctrl
     input logic                     i_rst_n,
     input logic        [       7:0] i_n_rep,
     input logic        [       4:0] i_carrier_ratio2,
+    input logic                     i_sts_mode,
+    input logic        [       1:0] i_sts_seg,
     input mub_rx_cmd_s              i_rx_cmd,
     input logic        [SIDX_W-1:0] i_smp_idx,
     input mub_rxhdr_s               i_rxhdr,
@@ -64,6 +66,12 @@ module mub_acq_ctrl
 
   // Release when lane 2 of the front end reaches the frame's end plus 1,024
   localparam int RELEASE_LEAD = SEG_SAMPLES - LANES + 1;
+
+  // An STS frame has no header and ends 5120 N_seg samples after its SFD
+  // reference, so its release is counted from the tracked peak
+  localparam int STS_END_1 = SFD_OFFSET + STS_SEG_SAMPLES - 1 + RELEASE_LEAD;
+  localparam int STS_END_2 = SFD_OFFSET + 2 * STS_SEG_SAMPLES - 1 + RELEASE_LEAD;
+  localparam int STS_END_4 = SFD_OFFSET + STS_SEG_MAX * STS_SEG_SAMPLES - 1 + RELEASE_LEAD;
 
   // Lock is lost after this many pairs in a row without a detection at the peak
   localparam int LOCK_MISSES = 3;
@@ -299,6 +307,8 @@ module mub_acq_ctrl
   logic                         carry_r;
   logic         [   SIDX_W-1:0] rel_ref_r;
   logic         [          7:0] pair_limit_r;
+  logic                         sts_r;
+  logic         [   SIDX_W-1:0] sts_end_r;
   mub_tl_s                      tl_r;
   mub_acq_evt_s                 evt_r;
   logic                         fq_clear_r;
@@ -505,6 +515,8 @@ module mub_acq_ctrl
       carry_r       <= 1'b0;
       rel_ref_r     <= '0;
       pair_limit_r  <= '0;
+      sts_r         <= 1'b0;
+      sts_end_r     <= '0;
       cfg_latch_r   <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         raw_base_r[lane] <= '0;
@@ -546,6 +558,12 @@ module mub_acq_ctrl
       if (cfg_latch_r) begin
         ratio2_r     <= i_carrier_ratio2;
         pair_limit_r <= i_n_rep + 8'(SFD_PAIRS);
+        sts_r        <= i_sts_mode;
+        case (i_sts_seg)
+          2'd0:    sts_end_r <= SIDX_W'(STS_END_1);
+          2'd1:    sts_end_r <= SIDX_W'(STS_END_2);
+          default: sts_end_r <= SIDX_W'(STS_END_4);
+        endcase
       end
 
       if (restart) begin
@@ -740,7 +758,8 @@ module mub_acq_ctrl
                 tl_r.sfd        <= 1'b1;
                 tl_r.sfd_idx    <= pos_int + SIDX_W'(SFD_OFFSET);
                 evt_r.sfd_found <= 1'b1;
-                state_r         <= ST_HDR;
+                state_r         <= sts_r ? ST_REL : ST_HDR;
+                rel_ref_r       <= pos_int + sts_end_r;
               end
             end
 

@@ -697,6 +697,20 @@ module tb_mub_acq;
       rxhdr.stop = 1'b0;
       wait_clocks(2);
       check(release_count == 1, $sformatf("%0d releases after the header stop", release_count));
+    end else if (cfg.sts_mode) begin
+      // STS frame: no header, release 1,024 samples after its last sample
+      longint sts_end;
+      case (cfg.sts_seg)
+        2'd0:    sts_end = last_sfd_idx + STS_SEG_SAMPLES - 1;
+        2'd1:    sts_end = last_sfd_idx + 2 * STS_SEG_SAMPLES - 1;
+        default: sts_end = last_sfd_idx + STS_SEG_MAX * STS_SEG_SAMPLES - 1;
+      endcase
+      wait_event(release_count, 1, (STS_SEG_MAX * STS_SEG_SAMPLES + 2 * SEG_SAMPLES) / LANES,
+                 "STS release");
+      check(smp.idx + 2 >= SIDX_W'(sts_end + SEG_SAMPLES), $sformatf(
+            "STS released at front-end index %0d, end %0d", smp.idx, sts_end));
+      check(smp.idx + 2 < SIDX_W'(sts_end + SEG_SAMPLES + 3 * LANES), $sformatf(
+            "STS released late, at front-end index %0d, end %0d", smp.idx, sts_end));
     end else begin
       // Header end 600 samples after the SFD reference, release 1,024 samples later
       @(negedge clk);
@@ -791,6 +805,21 @@ module tb_mub_acq;
         corr_check_to   = corr_check_from + 2400;
         run_frame(delay, 0.0, real'(amp_milli) / 1000.0, n_rep, -1, 0);
         check(corr_checked >= 2000, $sformatf("only %0d correlations checked", corr_checked));
+      end
+
+      // STS frames of 1, 2 and 4 segments release without a header, then a
+      // frame with a header releases on it again
+      "sts": begin
+        max_cycles = 400000;
+        for (int code = 0; code < 3; code++) begin
+          clear_frame_record();
+          cfg.sts_mode = 1'b1;
+          cfg.sts_seg  = 2'(code);
+          run_frame(real'($urandom_range(0, 63)) / 64.0, 100.0e3, 2.0, 16, -1, 0);
+        end
+        clear_frame_record();
+        cfg.sts_mode = 1'b0;
+        run_frame(real'($urandom_range(0, 63)) / 64.0, 100.0e3, 2.0, 16, -1, 0);
       end
 
       // Highest offset, both signs, carrier ratio 8 with matching drift
