@@ -323,6 +323,47 @@ top_model_check              CRC-32 check value, normal draws, pulse         Tes
                              partition of unity, fractional delay,
                              carrier offset, noise power, amplifier and
                              ADC
+top_sts_link                 Three STS frames of one session from A to B     Design review, S5                sts_tx_seg_0,
+                             with one segment at 20 dB, 20 ppm apart. Every                                   sts_pass_seg_1,
+                             packet is trailer-only with STS_FAIL clear,                                      sts_rx_antenna_0
+                             STS_DIFF within the timestamp check's
+                             half-sample slack, RX_STS and RX_STS_CTR
+                             loaded and both counters advanced
+top_sts_link_port1           The same with four segments at 0 dB, B on       Design review, S6                sts_tx_seg_2,
+                             antenna port 1, 40 ppm apart                                                     sts_pass_seg_4,
+                                                                                                              sts_rx_antenna_1
+top_sts_link_low_snr         The same with two segments at -5 dB over three  Secure ranging, multipath        sts_tx_seg_1,
+                             taps                                                                             sts_pass_seg_2
+top_sts_back_to_back         Frames started at once after each other with    Design review, S3                sts_back_to_back,
+                             no commit between, every one on the next                                         sts_pass_seg_2
+                             blocks of both counters
+top_sts_mismatch             A wrong key, B a frame behind and ahead,        Design review, S3                sts_mismatch, sts_fail,
+                             another sender identifier and an unreachable                                     sts_fail_no_path,
+                             STS_MIN_QUAL each fail and leave B's counter,                                    sts_fail_quality,
+                             then a resynchronised frame passes                                               sts_rx_ctr_kept_on_fail,
+                                                                                                              sts_pass_seg_1
+top_sts_commit               Commits without and with counter writes, a key  Design review, S12 and S13       sts_commit_keeps_counter,
+                             load alone clearing STS_READY and refusing a                                     sts_commit_loads_counter,
+                             start, and a counter without room for the                                        sts_refused_not_ready,
+                             frame's blocks                                                                   sts_refused_limit,
+                                                                                                              sts_key_clears_ready
+top_sts_abort                An abort inside the STS on A, then on B, each   Design review, S1 and S9         sts_abort_tx, sts_abort_rx,
+                             followed by a good frame. A's counter keeps                                      sts_tx_ctr_advance_on_abort,
+                             its advance, B's packet carries ABORTED and                                      sts_abort_keeps_packet
+                             STS_FAIL, and a data packet written before the
+                             first abort is sent whole at the end
+top_sts_then_data            A late STS start gives LATE with zero octets    Design review, S4                sts_then_data,
+                             and advances nothing, then an STS frame and at                                   sts_pass_seg_1, sts_tx_late
+                             once a data frame whose packet was written
+                             before both
+top_sts_attack               An early copy of the preamble and SFD alone, 8  Secure ranging, early copy       sts_attack_flagged,
+                             samples ahead of the frame, sets STS_FAIL with                                   sts_fail, sts_fail_tol,
+                             STS_DIFF near the copy's lead, and the frame                                     sts_pass_seg_2
+                             without the copy then passes
+top_sts_regs                 Reset values of the STS registers, the key      Design review, S11 and S13       sts_seg_3_refused,
+                             reading zero, STS_SEG 3 refused with no                                          sts_ready
+                             change, and STS_READY with a start refused
+                             without it
 ===========================  ==============================================  ===============================  ===========================
 
 The loopback tests run at 10 dB per-sample SNR unless stated otherwise.
@@ -343,6 +384,13 @@ dv/tests/top.yaml (below).
 At rate code 5 the payload can still fail its CRC-32 at low per-sample SNR,
 which the DAC error floor of the air interface specification, section 11,
 and the channel's own inter-chip interference allow.
+
+The top-level STS tests (top_sts_*) carry a known issue in
+dv/tests/top.yaml until both sides of the STS unit are in the top level,
+so their cover points are reported as unmet without failing ``make
+coverage``. No STS_FAIL point stands for an invalid preamble timestamp,
+because no test makes the timestamp invalid on purpose, so that cause of
+STS_FAIL is not checked at the top level.
 
 The following items are not yet checked in this list.
 
