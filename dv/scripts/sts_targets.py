@@ -27,7 +27,7 @@ GENERATOR = "python3 dv/scripts/sts_model_vectors.py"
 KEY = "3c1d5e7f9a0b2c4d6e8f10213243f5a6"
 COUNTER = "4d55420100000c1a0000000000020000"
 SAMPLE_UNITS = 64
-ATTACK_LEAD = 8
+ATTACK_LEAD = 4
 
 # name, channel profile, SNR per sample (dB), STS_SEG code, attack
 POINTS = [

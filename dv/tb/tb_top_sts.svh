@@ -585,6 +585,12 @@
     sts_load_vecs();
     if (sts_vecs.size() != 2 || sts_infos[0].advance == 0 || sts_infos[1].v !== sts_infos[0].v)
       fail("attack test needs an attack vector and the clean frame of the same counter");
+
+    // The copy is as strong as the frame, so B may track either. A lead of
+    // 7 samples at most keeps the real path inside the STS lags (to +7) when
+    // B tracks the copy.
+    if (sts_infos[0].advance > 7)
+      fail($sformatf("attack test: copy lead %0d is over 7 samples", sts_infos[0].advance));
     rx_take_channel();
     sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
     lead = 64 * sts_infos[0].advance;
