@@ -73,12 +73,12 @@ module mub_top
   mub_cir_rsp_s      cir_rsp;
   mub_sts_res_s      sts_res;
   mub_rx_sts_s       rx_sts;
+  mub_sts_key_s      sts_rx;
+  mub_sts_ctrl_s     sts_ctrl;
 
   // The STS units take these as they are connected
   /* verilator lint_off UNUSEDSIGNAL */
   mub_sts_key_s      sts_tx;
-  mub_sts_key_s      sts_rx;
-  mub_sts_ctrl_s     sts_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -119,9 +119,6 @@ module mub_top
     .o_rf_rx_en (o_rf_rx_en)
   );
 
-  // No STS check result or STS packet until the STS receive path is connected
-  assign sts_res = '0;
-  assign rx_sts  = '0;
 
   // ===========================================================================
   // Transmit path
@@ -130,6 +127,7 @@ module mub_top
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_cfg       (cfg),
+    .i_sts       (sts_tx),
     .i_cmd       (tx_cmd),
     .o_stat      (tx_stat),
     .i_tx_tvalid (i_tx_tvalid),
@@ -200,6 +198,19 @@ module mub_top
     .o_ts     (ts)
   );
 
+  mub_sts u_sts (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_cfg      (cfg),
+    .i_rx_cmd   (rx_cmd),
+    .i_sts      (sts_rx),
+    .i_sts_ctrl (sts_ctrl),
+    .i_smp      (smp),
+    .i_tl       (tl),
+    .i_ts       (ts),
+    .o_res      (sts_res)
+  );
+
   mub_rake u_rake (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
@@ -221,8 +232,11 @@ module mub_top
     .i_est       (est),
     .i_ts        (ts),
     .i_sym       (sym),
+    .i_sts_ctr   (sts_rx.v[STS_CTR_W-1:0]),
+    .i_sts_res   (sts_res),
     .o_rxhdr     (rxhdr),
     .o_evt       (rx_evt),
+    .o_sts       (rx_sts),
     .o_rx_tvalid (o_rx_tvalid),
     .i_rx_tready (i_rx_tready),
     .o_rx_tdata  (o_rx_tdata),

@@ -9,10 +9,12 @@ module mub_tx
     input logic i_rst_n,
 
     // Settings and commands
-    // Only rate, MAC header length and N_rep of the bank are used here
+    // Only rate, MAC header length, N_rep and the STS settings of the bank are
+    // used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  mub_cfg_s     i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  mub_sts_key_s i_sts,
     input  mub_tx_cmd_s  i_cmd,
     output mub_tx_stat_s o_stat,
 
@@ -71,6 +73,11 @@ module mub_tx
   logic                               read_data_b;
   logic        [      9:0]            read_blk_b;
   logic                               spread_done;
+  logic        [      1:0]            sts_valid;
+  logic        [      1:0]            sts_chip;
+  logic        [      1:0]            sts_take;
+  logic                               sts_underrun;
+  logic                               sts_busy;
   logic        [LANES-1:0]            dac_valid;
   logic        [LANES-1:0][DAC_W-1:0] dac_re;
   logic        [LANES-1:0][DAC_W-1:0] dac_im;
@@ -87,20 +94,25 @@ module mub_tx
   logic                               too_long;
   logic                               bad_len;
   logic                               start_ok;
+  logic                               sts_start;
+  logic                               data_start;
   logic                               abort_now;
 
+  // An STS frame carries no packet, so it never reads, pops or frees an entry
   assign can_start  = !busy_r || spread_done;
   assign start_cmd  = i_cmd.start && !i_cmd.abort && can_start;
   assign drop_cmd   = i_cmd.drop && !i_cmd.start && !i_cmd.abort;
+  assign sts_start  = start_cmd && i_cfg.sts_mode;
+  assign data_start = start_cmd && !i_cfg.sts_mode;
   assign pay_octets = head_octets - 11'(i_cfg.mhr_len);
   assign too_short  = head_octets < 11'(i_cfg.mhr_len);
   assign too_long   = pay_octets > PAYLOAD_LIMIT;
   assign bad_len    = head_oversize || too_short || too_long;
-  assign start_ok   = start_cmd && head_valid && !bad_len;
+  assign start_ok   = (data_start && head_valid && !bad_len) || (sts_start && i_sts.ok);
   assign abort_now  = i_cmd.abort && busy_r && !spread_done;
 
-  assign fifo_pop    = head_valid && (start_cmd || drop_cmd);
-  assign frame_begin = start_ok;
+  assign fifo_pop    = head_valid && (data_start || drop_cmd);
+  assign frame_begin = start_ok && !i_cfg.sts_mode;
   assign frame_end   = abort_now || spread_done;
 
   // ===========================================================================
@@ -121,7 +133,10 @@ module mub_tx
     end else begin
       result_valid_r <= start_cmd || drop_cmd;
       aborted_r      <= abort_now;
-      if (start_cmd || drop_cmd) begin
+      if (sts_start) begin
+        octets_r <= '0;
+        result_r <= i_sts.ok ? TXR_OK : TXR_BAD_LEN;
+      end else if (start_cmd || drop_cmd) begin
         octets_r <= head_valid ? head_octets : '0;
         if (!head_valid) begin
           result_r <= TXR_NO_PACKET;
@@ -156,6 +171,8 @@ module mub_tx
   // Frame settings
   // ===========================================================================
   logic             launch_r;
+  logic             sts_r;
+  logic      [ 1:0] sts_seg_r;
   mub_rate_e        rate_r;
   logic      [ 4:0] mhr_r;
   logic      [10:0] pay_r;
@@ -164,20 +181,24 @@ module mub_tx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      launch_r <= 1'b0;
-      rate_r   <= RATE_BPSK_P4;
-      mhr_r    <= '0;
-      pay_r    <= '0;
-      nrep_r   <= '0;
-      lane_r   <= '0;
+      launch_r  <= 1'b0;
+      sts_r     <= 1'b0;
+      sts_seg_r <= '0;
+      rate_r    <= RATE_BPSK_P4;
+      mhr_r     <= '0;
+      pay_r     <= '0;
+      nrep_r    <= '0;
+      lane_r    <= '0;
     end else begin
       launch_r <= start_ok;
       if (start_ok) begin
-        rate_r <= mub_rate_e'(i_cfg.rate);
-        mhr_r  <= i_cfg.mhr_len;
-        pay_r  <= pay_octets;
-        nrep_r <= i_cfg.n_rep;
-        lane_r <= i_cmd.lane;
+        sts_r     <= i_cfg.sts_mode;
+        sts_seg_r <= i_cfg.sts_seg;
+        rate_r    <= mub_rate_e'(i_cfg.rate);
+        mhr_r     <= i_cfg.mhr_len;
+        pay_r     <= pay_octets;
+        nrep_r    <= i_cfg.n_rep;
+        lane_r    <= i_cmd.lane;
       end
     end
   end
@@ -193,6 +214,12 @@ module mub_tx
   logic [9:0] ready_cnt_r;
   logic       buffer_free;
   logic       go;
+  logic       launch_data;
+
+  assign launch_data = launch_r && !sts_r;
+
+  // Every launch clears the block state, so an STS frame started in the clock
+  // of a data frame's done does not inherit that frame's length
 
   assign buffer_free = (blk_cnt_r < 10'd2) || (read_data_a && (read_blk_a >= blk_cnt_r - 10'd1));
   assign go = build_run_r && !building_r && !build_final_r && !launch_r && buffer_free;
@@ -206,7 +233,7 @@ module mub_tx
       blk_cnt_r     <= '0;
       ready_cnt_r   <= '0;
     end else if (launch_r) begin
-      build_run_r   <= 1'b1;
+      build_run_r   <= !sts_r;
       building_r    <= 1'b0;
       build_final_r <= 1'b0;
       build_buf_r   <= 1'b0;
@@ -289,7 +316,7 @@ module mub_tx
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (abort_now),
-      .i_frame_start(launch_r),
+      .i_frame_start(launch_data),
       .i_rate       (rate_r),
       .i_mhr_len    (mhr_r),
       .i_pay_len    (pay_r),
@@ -335,6 +362,11 @@ module mub_tx
       .i_nrep        (nrep_r),
       .i_blocks_valid(build_final_r),
       .i_blocks      (blk_cnt_r),
+      .i_sts         (sts_r),
+      .i_sts_seg     (sts_seg_r),
+      .i_sts_valid   (sts_valid),
+      .i_sts_chip    (sts_chip),
+      .o_sts_take    (sts_take),
       .i_v_we        (v_we),
       .i_v_buf       (build_buf_r),
       .i_v_g         (v_g),
@@ -350,6 +382,21 @@ module mub_tx
       .o_dac_re      (dac_re),
       .o_dac_im      (dac_im),
       .o_done        (spread_done)
+  );
+
+  // The key and V are read in the clock of the start command
+  mub_sts_gen u_sts_gen (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (sts_start && i_sts.ok),
+      .i_stop    (abort_now),
+      .i_sts     (i_sts),
+      .i_seg     (i_cfg.sts_seg),
+      .o_valid   (sts_valid),
+      .o_chip    (sts_chip),
+      .i_take    (sts_take),
+      .o_underrun(sts_underrun),
+      .o_busy    (sts_busy)
   );
 
   // The DAC bus is gated by the reset input, so it is idle from the clock in
@@ -391,6 +438,19 @@ module mub_tx
 
   a_dac_idle_when_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r |-> (o_dac_valid == '0));
+
+  a_sts_no_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sts_r && !launch_r |-> !build_run_r && !build_final_r && !building_r);
+
+  a_sts_no_underrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sts_underrun);
+
+  a_sts_idle_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aborted_r |-> !sts_busy);
+
+  a_sts_ends_with_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spread_done && sts_r |-> !sts_busy);
 
   a_dac_idle_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> (o_dac_valid == '0));

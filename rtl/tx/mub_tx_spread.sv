@@ -15,6 +15,8 @@ module mub_tx_spread
     input logic [7:0] i_nrep,
     input logic       i_blocks_valid,
     input logic [9:0] i_blocks,
+    input logic       i_sts,
+    input logic [1:0] i_sts_seg,
 
     // Block outputs from the codeset product
     input logic              i_v_we,
@@ -24,6 +26,11 @@ module mub_tx_spread
     input logic        [1:0] i_v_sub,
     input logic signed [5:0] i_v_re,
     input logic signed [5:0] i_v_im,
+
+    // STS chips, the next one in bit 0, a set bit for a -1 chip
+    input  logic [1:0] i_sts_valid,
+    input  logic [1:0] i_sts_chip,
+    output logic [1:0] o_sts_take,
 
     // Block reads in progress
     output logic       o_read_data_a,
@@ -57,8 +64,14 @@ module mub_tx_spread
 
   localparam logic [8:0] SFD_PAIRS_U = 9'($unsigned(SFD_PAIRS));
 
+  // STS segment span and its silent gap, in chips
+  localparam int GAP_CHIPS = STS_GAP_SAMPLES / 2;
+  localparam int SPAN_CHIPS = STS_SEG_SAMPLES / 2;
+
   typedef struct packed {
     logic       pre;
+    logic       sts;
+    logic       quiet;
     logic       pilot;
     logic       neg;
     logic       buf_sel;
@@ -97,6 +110,31 @@ module mub_tx_spread
   logic [CHIP_W-1:0] pre_chips_r;
   smp_t              pre_last_r;
   smp_t              last_smp_r;
+  logic              sts_r;
+  logic [       2:0] sts_segs_r;
+  logic [       2:0] segs;
+  smp_t              sts_samples;
+  smp_t              sts_last;
+
+  // Code 3 is refused at the register port and counts as four segments here
+  always_comb begin
+    case (i_sts_seg)
+      2'd0: begin
+        segs        = 3'd1;
+        sts_samples = smp_t'(STS_SEG_SAMPLES);
+      end
+      2'd1: begin
+        segs        = 3'd2;
+        sts_samples = smp_t'(2 * STS_SEG_SAMPLES);
+      end
+      default: begin
+        segs        = 3'd4;
+        sts_samples = smp_t'(STS_SEG_MAX * STS_SEG_SAMPLES);
+      end
+    endcase
+  end
+
+  assign sts_last = smp_t'({i_nrep, 11'd0}) + smp_t'(SFD_PAIRS * PAIR_SAMPLES - 1) + sts_samples;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,14 +143,22 @@ module mub_tx_spread
       pre_chips_r <= '0;
       pre_last_r  <= '0;
       last_smp_r  <= '1;
+      sts_r       <= 1'b0;
+      sts_segs_r  <= '0;
     end else if (i_launch) begin
       nrep_r      <= i_nrep;
       lane_r      <= i_lane;
       pre_chips_r <= CHIP_W'({{1'b0, i_nrep} + SFD_PAIRS_U, 10'd0});
       pre_last_r  <= smp_t'({i_nrep, 11'd0}) + smp_t'(SFD_PAIRS * PAIR_SAMPLES - 1);
-      // The end stays open until the last block is built, which happens at
-      // least one block ahead of the spreader
-      last_smp_r  <= {2'b00, {(SMP_W - 2) {1'b1}}};
+      sts_r       <= i_sts;
+      sts_segs_r  <= segs;
+      // A data frame's end stays open until the last block is built, which
+      // happens at least one block ahead of the spreader
+      if (i_sts) begin
+        last_smp_r <= sts_last;
+      end else begin
+        last_smp_r <= {2'b00, {(SMP_W - 2) {1'b1}}};
+      end
     end else if (i_blocks_valid) begin
       last_smp_r <= pre_last_r + smp_t'({i_blocks, 12'd0});
     end
@@ -234,6 +280,31 @@ module mub_tx_spread
     return neg ^ (pos[9] & pos[8]);
   endfunction
 
+  // STS frame: a chip of the data section is an STS chip or silent
+  logic s2_sts[2];
+  logic s2_quiet[2];
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      logic in_gap;
+      logic in_frame;
+      in_gap = 1'b0;
+      for (int k = 0; k < STS_SEG_MAX; k++) begin
+        if (s2_data_r[c] >= chip_t'(k * SPAN_CHIPS) &&
+            s2_data_r[c] < chip_t'(k * SPAN_CHIPS + GAP_CHIPS)) begin
+          in_gap = 1'b1;
+        end
+      end
+      case (sts_segs_r)
+        3'd1:    in_frame = s2_data_r[c] < chip_t'(SPAN_CHIPS);
+        3'd2:    in_frame = s2_data_r[c] < chip_t'(2 * SPAN_CHIPS);
+        default: in_frame = s2_data_r[c] < chip_t'(STS_SEG_MAX * SPAN_CHIPS);
+      endcase
+      s2_sts[c]   = sts_r && !s2_pre_r[c] && in_frame && !in_gap;
+      s2_quiet[c] = sts_r && !s2_pre_r[c] && !s2_sts[c];
+    end
+  end
+
   logic      [LANES-1:0] s3_valid_r;
   logic                  s3_last_r;
   logic                  s3_odd_r;
@@ -259,6 +330,8 @@ module mub_tx_spread
       j       = s2_data_r[c][7:4];
       sfd_neg = s2_sfd_r[c] && SFD_NEG[s2_sfd_idx_r[c]];
       s3_ref_r[c].pre     <= s2_pre_r[c];
+      s3_ref_r[c].sts     <= s2_sts[c];
+      s3_ref_r[c].quiet   <= s2_quiet[c];
       s3_ref_r[c].pilot   <= (m[1:0] == 2'b00);
       s3_ref_r[c].buf_sel <= s2_data_r[c][11];
       s3_ref_r[c].g       <= s2_data_r[c][10:8];
@@ -279,10 +352,38 @@ module mub_tx_spread
 
   assign s3_use_a      = s3_valid_r[0] || (s3_valid_r[1] && !s3_odd_r);
   assign s3_use_b      = s3_valid_r[2] || (s3_valid_r[1] && s3_odd_r);
-  assign o_read_data_a = s3_use_a && !s3_ref_r[0].pre;
+  assign o_read_data_a = s3_use_a && !s3_ref_r[0].pre && !sts_r;
   assign o_read_blk_a  = s3_ref_r[0].blk;
-  assign o_read_data_b = s3_use_b && !s3_ref_r[1].pre;
+  assign o_read_data_b = s3_use_b && !s3_ref_r[1].pre && !sts_r;
   assign o_read_blk_b  = s3_ref_r[1].blk;
+
+  // STS chips from the generator
+  // Both chips are new on an even base. On an odd base chip 0 is the previous
+  // clock's chip 1, whose sign is held here.
+  logic       s3_run;
+  logic       sts_new_a;
+  logic       sts_held_r;
+  logic [1:0] sts_neg;
+
+  assign s3_run    = (s3_valid_r != '0);
+  assign sts_new_a = s3_ref_r[0].sts && !s3_odd_r;
+
+  always_comb begin
+    o_sts_take = '0;
+    if (s3_run) begin
+      o_sts_take = 2'(sts_new_a) + 2'(s3_ref_r[1].sts);
+    end
+    sts_neg[0] = s3_odd_r ? sts_held_r : i_sts_chip[0];
+    sts_neg[1] = sts_new_a ? i_sts_chip[1] : i_sts_chip[0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      sts_held_r <= 1'b0;
+    end else if (s3_run) begin
+      sts_held_r <= sts_neg[1];
+    end
+  end
 
   // ===========================================================================
   // Stage 4: chip values
@@ -321,8 +422,17 @@ module mub_tx_spread
   always_ff @(posedge i_clk) begin
     s4_odd_r <= s3_odd_r;
     for (int c = 0; c < 2; c++) begin
-      s4_val_r[c].neg <= s3_ref_r[c].neg;
-      if (s3_ref_r[c].pre || s3_ref_r[c].pilot) begin
+      s4_val_r[c].neg <= s3_ref_r[c].sts ? sts_neg[c] : s3_ref_r[c].neg;
+      if (s3_ref_r[c].pre) begin
+        s4_val_r[c].re <= 6'(PREAMBLE_AMP);
+        s4_val_r[c].im <= '0;
+      end else if (s3_ref_r[c].sts) begin
+        s4_val_r[c].re <= 6'(STS_AMP);
+        s4_val_r[c].im <= '0;
+      end else if (s3_ref_r[c].quiet) begin
+        s4_val_r[c].re <= '0;
+        s4_val_r[c].im <= '0;
+      end else if (s3_ref_r[c].pilot) begin
         s4_val_r[c].re <= 6'(PREAMBLE_AMP);
         s4_val_r[c].im <= '0;
       end else begin
@@ -385,6 +495,10 @@ module mub_tx_spread
 
   a_done_on_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> |o_dac_valid);
+
+  a_sts_chips_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_sts_take != 2'd2) || (i_sts_valid == 2'b11)) && ((o_sts_take != 2'd1) || i_sts_valid[0]));
 
   a_levels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,3 +1,4 @@
+-F ../sts/sts.f
 mub_tx_fifo.sv
 mub_tx_bits.sv
 mub_tx_ccdm.sv

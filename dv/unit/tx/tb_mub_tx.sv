@@ -15,6 +15,7 @@ module tb_mub_tx;
   logic                                clk = 1'b0;
   logic                                rst_n = 1'b0;
   mub_cfg_s                            cfg;
+  mub_sts_key_s                        sts = '0;
   mub_tx_cmd_s                         cmd;
   mub_tx_stat_s                        stat;
   logic                                tvalid;
@@ -32,6 +33,7 @@ module tb_mub_tx;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
+      .i_sts      (sts),
       .i_cmd      (cmd),
       .o_stat     (stat),
       .i_tx_tvalid(tvalid),
@@ -136,6 +138,14 @@ module tb_mub_tx;
                                        input int nrep);
     return PAIR_SAMPLES * (nrep + SFD_PAIRS) +
         CCDM_SAMPLES * (header_blocks(mhr) + payload_blocks(rate, len));
+  endfunction
+
+  function automatic int sts_segments(input int code);
+    return (code == 0) ? 1 : (code == 1) ? 2 : STS_SEG_MAX;
+  endfunction
+
+  function automatic int sts_frame_samples(input int nrep, input int code);
+    return PAIR_SAMPLES * (nrep + SFD_PAIRS) + STS_SEG_SAMPLES * sts_segments(code);
   endfunction
 
   // ===========================================================================
@@ -398,6 +408,25 @@ module tb_mub_tx;
   int vec_re[$];
   int vec_im[$];
 
+  task automatic check_preamble(input int nrep, input string what);
+    int pre_samples;
+    int mismatches;
+    pre_samples = PAIR_SAMPLES * (nrep + SFD_PAIRS);
+    mismatches  = 0;
+    for (int n = 0; n < pre_samples && n < smp_q.size(); n++) begin
+      int chip;
+      chip = preamble_chip(n / 2, nrep);
+      if (smp_q[n].re != PREAMBLE_AMP * chip || smp_q[n].im != 0) begin
+        if (mismatches < 5) begin
+          $display("  preamble sample %0d: (%0d, %0d), expected (%0d, 0)", n, smp_q[n].re,
+                   smp_q[n].im, PREAMBLE_AMP * chip);
+        end
+        mismatches++;
+      end
+    end
+    check(mismatches == 0, $sformatf("%s: %0d preamble samples differ", what, mismatches));
+  endtask
+
   task automatic check_frame(input longint start_at, input int lane, input int rate, input int mhr,
                              input int len, input int nrep, input bit use_vec, input string what);
     int expected_s;
@@ -416,19 +445,7 @@ module tb_mub_tx;
     check(done_cyc == first_cyc + (lane + expected_s - 1) / LANES, $sformatf(
           "%s: done in clock %0d of the frame", what, done_cyc - first_cyc));
 
-    // Preamble and SFD
-    for (int n = 0; n < pre_samples && n < smp_q.size(); n++) begin
-      int chip;
-      chip = preamble_chip(n / 2, nrep);
-      if (smp_q[n].re != PREAMBLE_AMP * chip || smp_q[n].im != 0) begin
-        if (mismatches < 5) begin
-          $display("  preamble sample %0d: (%0d, %0d), expected (%0d, 0)", n, smp_q[n].re,
-                   smp_q[n].im, PREAMBLE_AMP * chip);
-        end
-        mismatches++;
-      end
-    end
-    check(mismatches == 0, $sformatf("%s: %0d preamble samples differ", what, mismatches));
+    check_preamble(nrep, what);
 
     // Pilot chips of every MCIDS block
     mismatches = 0;
@@ -563,8 +580,440 @@ module tb_mub_tx;
   int    arg_nrep = 16;
   int    arg_lane = 0;
   string arg_vec = "";
+  string arg_vec2 = "";
   string arg_before = "";
   string test_name = "frame";
+
+  // ===========================================================================
+  // STS frames
+  // ===========================================================================
+  typedef struct {
+    int           nrep;
+    int           seg;
+    int           lane;
+    logic [127:0] key;
+    logic [127:0] v;
+    logic [127:0] next_v;
+    int           re[$];
+    int           im[$];
+  } sts_vec_t;
+
+  sts_vec_t sts_vecs[$];
+
+  // Register words in frame.txt, word 0 in bits 127:96
+  task automatic load_sts_vectors(input string dir);
+    sts_vec_t     vec;
+    int           fd;
+    int           code;
+    string        line;
+    int           value;
+    int           re;
+    int           im;
+    int           samples;
+    int           words;
+    int           eq;
+    string        name;
+    logic  [31:0] word;
+
+    fd = $fopen({dir, "/frame.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/frame.txt", dir);
+    samples = -1;
+    vec.seg = -1;
+    words   = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if ($sscanf(line, "n_rep=%d", value) == 1) vec.nrep = value;
+      else if ($sscanf(line, "lane=%d", value) == 1) vec.lane = value;
+      else if ($sscanf(line, "samples=%d", value) == 1) samples = value;
+      else if ($sscanf(line, "sts_seg=%d", value) == 1) vec.seg = value;
+      eq = -1;
+      for (int i = line.len() - 1; i >= 0; i--) begin
+        if (line[i] == "=") eq = i;
+      end
+      if (eq > 0 && $sscanf(line.substr(eq + 1, line.len() - 1), "0x%h", word) == 1) begin
+        name = line.substr(0, eq - 1);
+        for (int i = 0; i < 4; i++) begin
+          if (name == $sformatf("key%0d", i)) begin
+            vec.key[127-32*i-:32] = word;
+            words++;
+          end
+          if (name == $sformatf("v%0d", i)) begin
+            vec.v[127-32*i-:32] = word;
+            words++;
+          end
+          if (name == $sformatf("next_v%0d", i)) begin
+            vec.next_v[127-32*i-:32] = word;
+            words++;
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    if (vec.seg < 0 || words != 12) $fatal(1, "%s/frame.txt is not an STS frame", dir);
+
+    vec.re = {};
+    vec.im = {};
+    fd = $fopen({dir, "/dac.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/dac.txt", dir);
+    while (1) begin
+      code = $fscanf(fd, "%d %d\n", re, im);
+      if (code != 2) break;
+      vec.re.push_back(re);
+      vec.im.push_back(im);
+    end
+    $fclose(fd);
+    if (vec.re.size() != samples || samples != sts_frame_samples(vec.nrep, vec.seg)) begin
+      $fatal(1, "%s/dac.txt has %0d samples, frame.txt says %0d, the frame has %0d", dir,
+             vec.re.size(), samples, sts_frame_samples(vec.nrep, vec.seg));
+    end
+    sts_vecs.push_back(vec);
+  endtask
+
+  task automatic set_sts_cfg(input int nrep, input int seg, input logic [127:0] key,
+                             input logic [127:0] v, input bit ok);
+    cfg          = '0;
+    cfg.n_rep    = 8'(nrep);
+    cfg.sts_mode = 1'b1;
+    cfg.sts_seg  = 2'(seg);
+    sts.ok       = ok;
+    sts.key      = key;
+    sts.v        = v;
+  endtask
+
+  // The active bank and key change right after the start: the host advances
+  // V in the clock of the result, and the frame must not see any of it
+  task automatic disturb_settings();
+    cfg         = {$urandom, $urandom, $urandom, $urandom};
+    cfg.sts_seg = 2'($urandom_range(2));
+    cfg.n_rep   = 8'($urandom_range(NREP_MIN, NREP_MAX));
+    cfg.rate    = 3'($urandom_range(5));
+    cfg.mhr_len = 5'($urandom_range(MHR_MAX));
+    sts.key     = {4{$urandom}};
+    sts.v       = {4{$urandom}};
+  endtask
+
+  // Gaps silent with valid high, chips of +-STS_AMP on the in-phase rail held
+  // for two samples, and, given a vector, every sample as the model's
+  task automatic check_sts_frame(input longint start_at, input int lane, input int nrep,
+                                 input int seg, input int vec_idx, input string what);
+    int expected_s;
+    int pre_samples;
+    int gap_errors;
+    int chip_errors;
+    int mismatches;
+    expected_s  = sts_frame_samples(nrep, seg);
+    pre_samples = PAIR_SAMPLES * (nrep + SFD_PAIRS);
+    gap_errors  = 0;
+    chip_errors = 0;
+    $display("%s: %0d samples from clock %0d on lane %0d, done in clock %0d%s", what, smp_q.size(),
+             first_cyc, first_lane, done_cyc, (vec_idx >= 0) ? ", against the model" : "");
+
+    check(first_cyc == start_at + TX_LATENCY, $sformatf(
+          "%s: first sample in clock %0d, expected %0d", what, first_cyc - start_at, TX_LATENCY));
+    check(first_lane == lane, $sformatf("%s: first lane %0d, expected %0d", what, first_lane, lane
+          ));
+    check(smp_q.size() == expected_s, $sformatf(
+          "%s: %0d samples, expected %0d", what, smp_q.size(), expected_s));
+    check(done_cyc == first_cyc + (lane + expected_s - 1) / LANES, $sformatf(
+          "%s: done in clock %0d of the frame", what, done_cyc - first_cyc));
+    check_preamble(nrep, what);
+
+    for (int n = pre_samples; n < smp_q.size(); n++) begin
+      int offset;
+      offset = (n - pre_samples) % STS_SEG_SAMPLES;
+      if (offset < STS_GAP_SAMPLES) begin
+        if (smp_q[n].re != 0 || smp_q[n].im != 0) gap_errors++;
+      end else begin
+        if ((smp_q[n].re != STS_AMP && smp_q[n].re != -STS_AMP) || smp_q[n].im != 0) begin
+          chip_errors++;
+        end
+        if ((offset % 2 == 1) && (smp_q[n].re != smp_q[n-1].re)) chip_errors++;
+      end
+    end
+    check(gap_errors == 0, $sformatf("%s: %0d gap samples not zero", what, gap_errors));
+    check(chip_errors == 0, $sformatf("%s: %0d STS samples not a held chip of +-%0d", what,
+                                      chip_errors, STS_AMP));
+
+    if (vec_idx >= 0) begin
+      mismatches = 0;
+      check(sts_vecs[vec_idx].re.size() == smp_q.size(), $sformatf(
+            "%s: model has %0d samples, DUT %0d", what, sts_vecs[vec_idx].re.size(), smp_q.size()
+            ));
+      for (int n = 0; n < smp_q.size() && n < sts_vecs[vec_idx].re.size(); n++) begin
+        if (smp_q[n].re != sts_vecs[vec_idx].re[n] || smp_q[n].im != sts_vecs[vec_idx].im[n])
+        begin
+          if (mismatches < 8) begin
+            $display("  sample %0d: DUT (%0d, %0d), model (%0d, %0d)", n, smp_q[n].re,
+                     smp_q[n].im, sts_vecs[vec_idx].re[n], sts_vecs[vec_idx].im[n]);
+          end
+          mismatches++;
+        end
+      end
+      check(mismatches == 0, $sformatf("%s: %0d samples differ from the model", what, mismatches
+            ));
+    end
+  endtask
+
+  // Start an STS frame: result in the next clock, settings disturbed after
+  task automatic start_sts(input int lane, input int nrep, input int seg, input logic [127:0] key,
+                           input logic [127:0] v, input bit ok, output longint at);
+    set_sts_cfg(nrep, seg, key, v, ok);
+    @(negedge clk);
+    cmd       = '0;
+    cmd.start = 1'b1;
+    cmd.lane  = 2'(lane);
+    at        = cyc;
+    @(negedge clk);
+    cmd = '0;
+    disturb_settings();
+  endtask
+
+  task automatic run_sts_vec(input int vec_idx, input string what);
+    longint at;
+    start_sts(sts_vecs[vec_idx].lane, sts_vecs[vec_idx].nrep, sts_vecs[vec_idx].seg,
+              sts_vecs[vec_idx].key, sts_vecs[vec_idx].v, 1'b1, at);
+    expect_result(at, TXR_OK, 0, what);
+    wait_frame_end();
+    check(aborted_count == 0 || aborted_cyc < at, $sformatf("%s: aborted", what));
+    check_sts_frame(at, sts_vecs[vec_idx].lane, sts_vecs[vec_idx].nrep, sts_vecs[vec_idx].seg,
+                    vec_idx, what);
+  endtask
+
+  // Clock in which sample n of a frame started in clock at is on the DAC port
+  function automatic longint sample_clock(input longint at, input int lane, input int n);
+    return at + TX_LATENCY + (lane + n) / LANES;
+  endfunction
+
+  // Model STS frame, with activity ahead of it given by +before: an STS frame
+  // aborted or reset inside its chips, a data or STS frame whose done clock
+  // carries the start, or nothing. A data packet waits in the queue throughout
+  // and is sent whole afterwards, started in the clock of the STS frame's done.
+  task automatic test_sts();
+    byte unsigned waiting  [$];
+    byte unsigned other    [$];
+    longint       at;
+    longint       at2;
+    int           last;
+    int           cut;
+    int           waiting_len;
+    int           ahead_len;
+    sts_vec_t     vec;
+    max_cycles = 600_000;
+    load_sts_vectors(arg_vec);
+    if (arg_vec2 != "") load_sts_vectors(arg_vec2);
+    last = sts_vecs.size() - 1;
+    vec  = sts_vecs[last];
+
+    waiting_len = $urandom_range(4, 60);
+    ahead_len   = waiting_len;
+    random_octets(waiting, waiting_len);
+    queue_packet(waiting);
+    wait_stream_idle();
+    wait_pkt_ready();
+
+    case (arg_before)
+      "": ;
+      "abort", "reset": begin
+        // Cut anywhere from the first gap to the last chips
+        start_sts(2, 16, 2, {4{$urandom}}, {4{$urandom}}, 1'b1, at);
+        expect_result(at, TXR_OK, 0, "STS frame ahead of the checked one");
+        cut = $urandom_range(PAIR_SAMPLES * (16 + SFD_PAIRS), sts_frame_samples(16, 2) - 4);
+        $display("STS frame ahead cut at sample %0d", cut);
+        while (cyc < sample_clock(at, 2, cut)) @(negedge clk);
+        if (arg_before == "abort") begin
+          pulse_cmd(1'b0, 1'b0, 1'b1, 0, at2);
+          @(negedge clk);
+          check(aborted_cyc == at2 + 1, "no aborted pulse for the STS frame ahead");
+          check(stat.pkt_ready, "STS abort dropped the waiting packet");
+        end else begin
+          driver_on = 1'b0;
+          do_reset(3);
+          driver_on = 1'b1;
+          queue_packet(waiting);
+          wait_stream_idle();
+          wait_pkt_ready();
+        end
+      end
+      "frame": begin
+        random_octets(other, 40);
+        queue_packet(other);
+        wait_stream_idle();
+        // The waiting packet is older, so it goes in this frame; the other waits
+        set_cfg(3, 4, 16);
+        pulse_cmd(1'b1, 1'b0, 1'b0, 1, at);
+        expect_result(at, TXR_OK, waiting_len, "data frame ahead of the STS frame");
+        waiting     = other;
+        waiting_len = 40;
+        while (!stat.done) @(negedge clk);
+      end
+      "sts": begin
+        if (last == 0) $fatal(1, "+before=sts needs +vec2 for the second frame");
+        start_sts(sts_vecs[0].lane, sts_vecs[0].nrep, sts_vecs[0].seg, sts_vecs[0].key,
+                  sts_vecs[0].v, 1'b1, at);
+        expect_result(at, TXR_OK, 0, "first of two STS frames");
+        while (!stat.done) @(negedge clk);
+      end
+      default: begin
+        errors++;
+        $display("ERROR: unknown +before=%s", arg_before);
+      end
+    endcase
+
+    // The checked frame, started in the clock of done when a frame ran ahead
+    set_sts_cfg(vec.nrep, vec.seg, vec.key, vec.v, 1'b1);
+    cmd       = '0;
+    cmd.start = 1'b1;
+    cmd.lane  = 2'(vec.lane);
+    at2       = cyc;
+    @(negedge clk);
+    cmd = '0;
+    disturb_settings();
+    if (arg_before == "frame") begin
+      check_frame(at, 1, 3, 4, ahead_len - 4, 16, 1'b0, "data frame ahead");
+    end else if (arg_before == "sts") begin
+      check_sts_frame(at, sts_vecs[0].lane, sts_vecs[0].nrep, sts_vecs[0].seg, 0,
+                      "first of two STS frames");
+    end
+    expect_result(at2, TXR_OK, 0, "checked STS frame");
+    check(stat.pkt_ready, "STS start took the waiting packet");
+    while (!stat.done) @(negedge clk);
+
+    // The waiting packet goes out whole in the clock of done
+    set_cfg(2, 0, 16);
+    cmd       = '0;
+    cmd.start = 1'b1;
+    cmd.lane  = 2'd0;
+    at        = cyc;
+    @(negedge clk);
+    cmd = '0;
+    check_sts_frame(at2, vec.lane, vec.nrep, vec.seg, last, "checked STS frame");
+    expect_result(at, TXR_OK, waiting_len, "waiting packet after the STS frame");
+    wait_frame_end();
+    check_frame(at, 0, 2, 0, waiting_len, 16, 1'b0, "waiting packet after the STS frame");
+  endtask
+
+  // Refused STS starts, STS starts with and without a buffered packet, drops
+  // and writes during an STS frame
+  task automatic test_sts_queue();
+    byte unsigned first  [$];
+    byte unsigned second [$];
+    longint       at;
+    longint       drop_at;
+    int           seen;
+    max_cycles = 400_000;
+    gap_pct    = 20;
+
+    // Refused with no packet and with a packet buffered: nothing sent or taken
+    seen = samples_seen;
+    start_sts(0, 16, 0, {4{$urandom}}, {4{$urandom}}, 1'b0, at);
+    expect_result(at, TXR_BAD_LEN, 0, "refused STS start, empty queue");
+    random_octets(first, 25);
+    queue_packet(first);
+    wait_stream_idle();
+    wait_pkt_ready();
+    start_sts(1, 16, 1, {4{$urandom}}, {4{$urandom}}, 1'b0, at);
+    expect_result(at, TXR_BAD_LEN, 0, "refused STS start, packet buffered");
+    repeat (TX_LATENCY + 10) @(negedge clk);
+    check(samples_seen == seen, "samples sent for a refused STS start");
+    check(!stat.busy, "busy after a refused STS start");
+    check(stat.pkt_ready, "refused STS start took the buffered packet");
+
+    // Accepted with a packet buffered; a second packet written and the first
+    // dropped during the frame, which frees its words at once
+    start_sts(2, 17, 1, {4{$urandom}}, {4{$urandom}}, 1'b1, at);
+    expect_result(at, TXR_OK, 0, "STS start, packet buffered");
+    check(stat.busy, "no frame after an accepted STS start");
+    random_octets(second, 16 + 1200);
+    queue_packet(second);
+    repeat (2000) @(negedge clk);
+    pulse_cmd(1'b0, 1'b1, 1'b0, 0, drop_at);
+    expect_result(drop_at, TXR_DROPPED, 25, "drop during an STS frame");
+    wait_stream_idle();
+    wait_pkt_ready();
+    wait_frame_end();
+    check(done_cyc > drop_at, "STS frame ended before the drop");
+    check_sts_frame(at, 2, 17, 1, -1, "STS frame with a drop inside");
+
+    // Accepted with nothing buffered: sent, never TXR_NO_PACKET
+    pulse_cmd(1'b0, 1'b1, 1'b0, 0, drop_at);
+    expect_result(drop_at, TXR_DROPPED, 16 + 1200, "drop of the packet written during STS");
+    check(!stat.pkt_ready, "packets left after the drops");
+    start_sts(0, 16, 0, {4{$urandom}}, {4{$urandom}}, 1'b1, at);
+    expect_result(at, TXR_OK, 0, "STS start, empty queue");
+    wait_frame_end();
+    check_sts_frame(at, 0, 16, 0, -1, "STS frame from an empty queue");
+
+    // The queue still serves a data frame
+    random_octets(first, 9);
+    queue_packet(first);
+    run_frame(1, 4, 3, 6, 16, 1'b0, "data frame after STS frames");
+  endtask
+
+  // Aborts of STS frames in every part, then a model frame that must come out
+  // exactly, so the generator holds nothing from the aborted frames
+  task automatic test_sts_abort();
+    byte unsigned waiting  [$];
+    longint       at;
+    longint       abort_at;
+    int           seen;
+    int           aborts;
+    int           pre;
+    int           points   [$];
+    string        names    [$];
+    max_cycles = 1_500_000;
+    gap_pct    = 0;
+    load_sts_vectors(arg_vec);
+
+    random_octets(waiting, 33);
+    queue_packet(waiting);
+    wait_stream_idle();
+    wait_pkt_ready();
+
+    // Sample positions in a frame of N_rep 16 and four segments
+    pre = PAIR_SAMPLES * (16 + SFD_PAIRS);
+    points = '{-30, 5000, pre + 100, pre + STS_GAP_SAMPLES + 7, pre + STS_SEG_SAMPLES + 500,
+               pre + 3 * STS_SEG_SAMPLES + 4000, sts_frame_samples(16, 2) - 6};
+    names = '{"latency", "preamble", "first gap", "first chips", "second gap",
+              "last segment", "last clocks"};
+    aborts = 0;
+    foreach (points[i]) begin
+      int lane;
+      lane = $urandom_range(2);
+      seen = samples_seen;
+      start_sts(lane, 16, 2, {4{$urandom}}, {4{$urandom}}, 1'b1, at);
+      expect_result(at, TXR_OK, 0, {"STS frame aborted in the ", names[i]});
+      if (points[i] < 0) begin
+        while (cyc < at + 4) @(negedge clk);
+      end else begin
+        while (cyc < sample_clock(at, lane, points[i]) - 1) @(negedge clk);
+      end
+      pulse_cmd(1'b0, 1'b0, 1'b1, 0, abort_at);
+      aborts++;
+      @(negedge clk);
+      check(aborted_cyc == abort_at + 1, {"no aborted pulse in the ", names[i]});
+      check(aborted_count == aborts, {"aborted pulses miscounted in the ", names[i]});
+      check(done_count == 0, {"done for a frame aborted in the ", names[i]});
+      check(!stat.busy, {"busy after an abort in the ", names[i]});
+      check(stat.pkt_ready, {"STS abort dropped the waiting packet in the ", names[i]});
+      if (points[i] < 0) check(samples_seen == seen, "samples sent after an abort in the latency");
+      repeat ($urandom_range(0, 40)) @(negedge clk);
+    end
+
+    // Abort in the clock of done: no effect
+    start_sts(1, 16, 0, {4{$urandom}}, {4{$urandom}}, 1'b1, at);
+    expect_result(at, TXR_OK, 0, "STS frame with an abort at done");
+    while (!stat.done) @(negedge clk);
+    cmd.abort = 1'b1;
+    @(negedge clk);
+    cmd = '0;
+    check(aborted_count == aborts, "aborted pulse for an abort in the clock of done");
+    check_sts_frame(at, 1, 16, 0, -1, "STS frame with an abort at done");
+
+    run_sts_vec(0, "model STS frame after aborts");
+    check(stat.pkt_ready, "waiting packet lost");
+    run_frame(2, 1, 5, 28, 16, 1'b0, "waiting packet after STS aborts");
+  endtask
 
   // One frame, from model vectors when given
   task automatic test_frame();
@@ -1127,13 +1576,21 @@ module tb_mub_tx;
     int             frames;
     int             aborts;
     bit             drop;
+    bit             sts_op;
+    int             seg;
+    int             sts_pct;
+    int             sts_frames;
     int             done_before;
     mub_tx_result_e expected;
     max_cycles = 100_000;
     gap_pct    = 25;
     frames     = 0;
     aborts     = 0;
+    sts_pct    = 0;
+    sts_frames = 0;
+    seg        = 0;
     void'($value$plusargs("ops=%d", ops));
+    void'($value$plusargs("sts_pct=%d", sts_pct));
     if (ops == 0) ops = 40;
 
     for (int op = 0; op < ops; op++) begin
@@ -1149,6 +1606,16 @@ module tb_mub_tx;
       drop = ($urandom_range(9) == 0);
       set_cfg(rate, mhr, nrep);
 
+      // STS starts, some refused, among the data commands when asked for
+      sts_op = 1'b0;
+      if (sts_pct > 0 && !drop) begin
+        sts_op = ($urandom_range(99) < sts_pct);
+        if (sts_op) begin
+          seg = $urandom_range(2);
+          set_sts_cfg(nrep, seg, {4{$urandom}}, {4{$urandom}}, $urandom_range(9) != 0);
+        end
+      end
+
       // Decide after the driver has counted this edge's beat, then issue
       @(negedge clk);
       #1;
@@ -1163,6 +1630,10 @@ module tb_mub_tx;
           expected = TXR_OK;
         end
       end
+      if (sts_op) begin
+        expected = sts.ok ? TXR_OK : TXR_BAD_LEN;
+        kept     = 0;
+      end
 
       cmd       = '0;
       cmd.start = !drop;
@@ -1171,19 +1642,30 @@ module tb_mub_tx;
       at        = cyc;
       @(negedge clk);
       cmd = '0;
+      if (sts_op) disturb_settings();
       if (drop) begin
         expected = (expected == TXR_NO_PACKET) ? TXR_NO_PACKET : TXR_DROPPED;
         expect_result(at, expected, kept, $sformatf("random drop %0d", op));
         if (expected == TXR_DROPPED) void'(pkt_model.pop_front());
         continue;
       end
-      $display("random %0d: start in clock %0d, rate %0d mhr %0d nrep %0d lane %0d, %0d octets, %s",
-               op, at, rate, mhr, nrep, lane, kept, expected.name());
+      if (sts_op) begin
+        $display("random %0d: STS start in clock %0d, nrep %0d STS_SEG %0d lane %0d, %s", op, at,
+                 nrep, seg, lane, expected.name());
+      end else begin
+        $display(
+            "random %0d: start in clock %0d, rate %0d mhr %0d nrep %0d lane %0d, %0d octets, %s",
+            op, at, rate, mhr, nrep, lane, kept, expected.name());
+      end
       expect_result(at, expected, kept, $sformatf("random start %0d", op));
       if (expected == TXR_NO_PACKET) continue;
-      void'(pkt_model.pop_front());
+      if (!sts_op) void'(pkt_model.pop_front());
       if (expected != TXR_OK) continue;
-      max_cycles  = cyc + 50_000 + frame_samples(rate, mhr, kept - mhr, nrep) / LANES;
+      if (sts_op) begin
+        max_cycles = cyc + 50_000 + sts_frame_samples(nrep, seg) / LANES;
+      end else begin
+        max_cycles = cyc + 50_000 + frame_samples(rate, mhr, kept - mhr, nrep) / LANES;
+      end
       done_before = done_count;
 
       if ($urandom_range(3) == 0) begin
@@ -1198,11 +1680,18 @@ module tb_mub_tx;
       end
       // The frame may have ended while an abort was being considered
       while (done_count == done_before) @(negedge clk);
-      check_frame(at, lane, rate, mhr, kept - mhr, nrep, 1'b0, $sformatf("random frame %0d", op));
+      if (sts_op) begin
+        check_sts_frame(at, lane, nrep, seg, -1, $sformatf("random STS frame %0d", op));
+        sts_frames++;
+      end else begin
+        check_frame(at, lane, rate, mhr, kept - mhr, nrep, 1'b0, $sformatf("random frame %0d", op));
+      end
       frames++;
     end
-    $display("random: %0d operations, %0d whole frames, %0d aborts", ops, frames, aborts);
+    $display("random: %0d operations, %0d whole frames (%0d STS), %0d aborts", ops, frames,
+             sts_frames, aborts);
     check(frames > 0, "no frame completed in the random run");
+    check(sts_pct == 0 || sts_frames > 0, "no STS frame completed in the random run");
   endtask
 
   // ===========================================================================
@@ -1220,6 +1709,7 @@ module tb_mub_tx;
     void'($value$plusargs("nrep=%d", arg_nrep));
     void'($value$plusargs("lane=%d", arg_lane));
     void'($value$plusargs("vec=%s", arg_vec));
+    void'($value$plusargs("vec2=%s", arg_vec2));
     void'($value$plusargs("before=%s", arg_before));
     void'($value$plusargs("gap=%d", gap_pct));
     build_golay();
@@ -1234,6 +1724,9 @@ module tb_mub_tx;
       "random":       test_random();
       "reset":        test_reset();
       "back_to_back": test_back_to_back();
+      "sts":          test_sts();
+      "sts_queue":    test_sts_queue();
+      "sts_abort":    test_sts_abort();
       default: begin
         errors++;
         $display("ERROR: unknown test %s", test_name);
