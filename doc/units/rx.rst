@@ -239,6 +239,36 @@ tl.sfd of the next frame       ABORTED, data decoded so far
 SHORT_EST, TS_INVALID and CUT are added in every case. A frame that
 reached tl.sfd without a reservation produces no packet in any case.
 
+7.1 STS frames
+--------------
+
+An STS frame (cfg.sts_mode set at tl.frame_start, air interface
+specification, section 12) has no header or payload. Its contexts also
+hold the STS flag and the counter value i_sts_ctr (RX_V[31:0] of the
+host), both latched at tl.frame_start. At its SFD the decoder does not
+run. It waits instead for the frame's timestamp and its STS result
+(sts_res from mub_sts), and closes the frame when both are in. A result
+that arrives while no STS frame waits for one is ignored. The packet holds
+only the four trailer words, with the fields given in the following table.
+
+=================  ==========================================================
+Field              Value in an STS frame
+=================  ==========================================================
+header fields      0 for the rate code, MAC header length and payload length
+STS_DIFF           sts_res.diff, word 1 bits 31:20
+quality            sts_res.quality in place of the link quality, which is
+                   not computed
+STS_FAIL           sts_res.fail, or set when the frame closes without a
+                   result
+=================  ==========================================================
+
+A frame closed by rx_cmd.abort or by the next SFD before its result
+carries ABORTED and STS_FAIL with STS_DIFF and the quality at zero. With
+evt.frame_done of an STS packet, o_sts gives its STS_FAIL flag, STS_DIFF,
+quality and counter value to the host, which loads RX_STS and RX_STS_CTR
+from it. A frame that could not reserve its trailer gives no packet and
+no o_sts.
+
 8 Verification
 ==============
 
@@ -276,6 +306,12 @@ rx_reset           reset in mid-packet and mid-frame, traffic after it, from a
                    random initial state
 rx_noise           16-QAM and 64-QAM with noise of 55 per rail at amp = 1,024,
                    payload bit errors and CRC-32 failures as predicted
+rx_sts             STS frames with a passing and a failing result, an abort
+                   before the result, the result ahead of the timestamp, an
+                   invalid timestamp and a close by the next SFD, between
+                   data frames with a result sent during their decode. The
+                   trailer fields and o_sts are checked against the values
+                   driven
 =================  ==========================================================
 
 The BER of the demapper against a floating-point receiver is not measured

@@ -17,8 +17,14 @@ module mub_rx
     /* verilator lint_on UNUSEDSIGNAL */
     input  mub_ts_s            i_ts,
     input  mub_sym_s           i_sym,
+    input  logic [STS_CTR_W-1:0] i_sts_ctr,
+    // The counter value comes from the frame's own copy
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mub_sts_res_s       i_sts_res,
+    /* verilator lint_on UNUSEDSIGNAL */
     output mub_rxhdr_s         o_rxhdr,
     output mub_rx_evt_s        o_evt,
+    output mub_rx_sts_s        o_sts,
     output logic               o_rx_tvalid,
     input  logic               i_rx_tready,
     output logic        [31:0] o_rx_tdata,
@@ -30,7 +36,8 @@ module mub_rx
   typedef enum logic [1:0] {
     D_IDLE = 2'd0,
     D_RUN  = 2'd1,
-    D_END  = 2'd2
+    D_END  = 2'd2,
+    D_STS  = 2'd3
   } dec_e;
 
   // ===========================================================================
@@ -77,6 +84,10 @@ module mub_rx
   logic                    buf_cut;
   logic                    buf_done;
   logic       [       7:0] buf_done_gen;
+  // Only the STS fields of the closed trailer are reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  trailer_s                buf_done_tr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Frame control
@@ -97,8 +108,10 @@ module mub_rx
 
   // An SFD while the previous frame still decodes closes that frame as aborted
   assign forced = i_tl.sfd && (dec_r != D_IDLE) && !abort;
+  // An STS frame closes when both its timestamp and its STS result are in
   assign close_now   = (dec_r != D_IDLE)
-                     && (abort || forced || hdr_err || ((dec_r == D_END) && oct_idle));
+                     && (abort || forced || hdr_err || ((dec_r == D_END) && oct_idle)
+                         || ((dec_r == D_STS) && dec_ctx_r.ts_seen && dec_ctx_r.sts_seen));
   assign close_aborted = abort || forced;
 
   assign promote_req = (i_tl.sfd || promote_pend_r) && !abort;
@@ -113,6 +126,8 @@ module mub_rx
       new_ctx         = '0;
       new_ctx.gen     = i_cfg.gen;
       new_ctx.ant_sel = i_cfg.ant_sel;
+      new_ctx.sts     = i_cfg.sts_mode;
+      new_ctx.sts_ctr = i_sts_ctr;
     end
     new_ctx.valid = 1'b1;
   end
@@ -125,6 +140,7 @@ module mub_rx
     flags[FLAG_ABORTED]     = close_aborted;
     flags[FLAG_SHORT_EST]   = dec_ctx_r.short_est;
     flags[FLAG_TS_INVALID]  = !dec_ctx_r.ts_seen || dec_ctx_r.ts_invalid;
+    flags[FLAG_STS_FAIL]    = dec_ctx_r.sts && (!dec_ctx_r.sts_seen || dec_ctx_r.sts_fail);
   end
 
   always_comb begin
@@ -137,6 +153,17 @@ module mub_rx
     trailer.mhr_len     = mhr_len;
     trailer.payload_len = payload_len;
     trailer.fp_offset   = dec_ctx_r.fp_offset;
+    trailer.sts         = dec_ctx_r.sts;
+    trailer.sts_ctr     = dec_ctx_r.sts_ctr;
+    if (dec_ctx_r.sts) begin
+      trailer.rate        = '0;
+      trailer.mhr_len     = '0;
+      trailer.payload_len = '0;
+    end
+    if (dec_ctx_r.sts && dec_ctx_r.sts_seen) begin
+      trailer.sts_diff = dec_ctx_r.sts_diff;
+      trailer.sts_qual = dec_ctx_r.sts_qual;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -159,6 +186,8 @@ module mub_rx
         acq_ctx_r.valid   <= 1'b1;
         acq_ctx_r.gen     <= i_cfg.gen;
         acq_ctx_r.ant_sel <= i_cfg.ant_sel;
+        acq_ctx_r.sts     <= i_cfg.sts_mode;
+        acq_ctx_r.sts_ctr <= i_sts_ctr;
       end else if (i_tl.abort || abort) begin
         acq_ctx_r.valid <= 1'b0;
       end
@@ -184,6 +213,14 @@ module mub_rx
         end
       end
 
+      // STS result of the frame being closed out; any other is ignored
+      if (i_sts_res.valid && (dec_r == D_STS) && !dec_ctx_r.sts_seen) begin
+        dec_ctx_r.sts_seen <= 1'b1;
+        dec_ctx_r.sts_fail <= i_sts_res.fail;
+        dec_ctx_r.sts_diff <= i_sts_res.diff;
+        dec_ctx_r.sts_qual <= i_sts_res.quality;
+      end
+
       // Decoder state
       if (close_now) begin
         dec_r      <= D_IDLE;
@@ -202,7 +239,7 @@ module mub_rx
       end
 
       if (promote) begin
-        dec_r          <= D_RUN;
+        dec_r          <= new_ctx.sts ? D_STS : D_RUN;
         dec_ctx_r      <= new_ctx;
         dec_resv_r     <= can_reserve;
         sfd_idx_r      <= promote_idx;
@@ -288,6 +325,7 @@ module mub_rx
       .o_cut        (buf_cut),
       .o_frame_done (buf_done),
       .o_done_gen   (buf_done_gen),
+      .o_done_tr    (buf_done_tr),
       .o_rx_tvalid  (o_rx_tvalid),
       .i_rx_tready  (i_rx_tready),
       .o_rx_tdata   (o_rx_tdata),
@@ -303,6 +341,7 @@ module mub_rx
     if (!i_rst_n) begin
       o_rxhdr <= '0;
       o_evt   <= '0;
+      o_sts   <= '0;
     end else begin
       o_rxhdr.valid <= hdr_ok && (dec_r == D_RUN) && !dec_clear;
       o_rxhdr.stop  <= hdr_err && (dec_r == D_RUN) && !abort && !forced;
@@ -315,6 +354,14 @@ module mub_rx
       o_evt.frame_done <= buf_done;
       o_evt.dropped    <= promote && !can_reserve;
       o_evt.cut        <= buf_cut;
+
+      o_sts.valid <= buf_done && buf_done_tr.sts;
+      if (buf_done) begin
+        o_sts.fail    <= buf_done_tr.flags[FLAG_STS_FAIL];
+        o_sts.diff    <= buf_done_tr.sts_diff;
+        o_sts.quality <= buf_done_tr.sts_qual;
+        o_sts.ctr     <= buf_done_tr.sts_ctr;
+      end
       if (buf_done) begin
         o_evt.gen <= buf_done_gen;
       end else if (promote) begin
@@ -337,5 +384,8 @@ module mub_rx
 
   phy_before_payload_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_ok |-> phy_done);
+
+  sts_decodes_nothing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dec_r == D_STS) |-> !dbit.valid);
 
 endmodule

@@ -21,6 +21,7 @@ module mub_rx_buf
     output logic                  o_cut,
     output logic                  o_frame_done,
     output logic     [       7:0] o_done_gen,
+    output trailer_s              o_done_tr,
 
     // Receive stream
     output logic        o_rx_tvalid,
@@ -141,7 +142,7 @@ module mub_rx_buf
     tr_data = '0;
     case (state_r)
       C_T0:    tr_data = tr_r.ts[31:0];
-      C_T1:    tr_data = {12'b0, tr_r.ant_sel, tr_r.rate, tr_r.gen, tr_r.ts[39:32]};
+      C_T1:    tr_data = {tr_r.sts_diff, tr_r.ant_sel, tr_r.rate, tr_r.gen, tr_r.ts[39:32]};
       C_T2:    tr_data = {3'b0, tr_r.mhr_len, qual_r, flags_out};
       C_T3:    tr_data = {tr_r.fp_offset, 2'b0, tr_r.payload_len};
       default: ;
@@ -181,11 +182,12 @@ module mub_rx_buf
             den_zero_r   <= (i_qden == '0);
             div_k_r      <= 4'd8;
             div_half_r   <= 1'b0;
-            qual_r       <= '0;
+            qual_r       <= i_trailer.sts ? i_trailer.sts_qual : '0;
           end
         end
+        // An STS frame has no link quality, so its own quality is kept
         C_FLUSH: begin
-          state_r <= C_DIV;
+          state_r <= tr_r.sts ? C_T0 : C_DIV;
           if (flush_wr) begin
             snap_words_r <= snap_words_r + 1'b1;
             snap_keep_r  <= part_keep;
@@ -329,6 +331,7 @@ module mub_rx_buf
 
   assign o_frame_done = desc_push;
   assign o_done_gen   = tr_r.gen;
+  assign o_done_tr    = tr_r;
 
   // ===========================================================================
   // Reader with a two-beat output stage

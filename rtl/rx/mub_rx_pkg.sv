@@ -36,6 +36,7 @@ package mub_rx_pkg;
   localparam int FLAG_ABORTED = 4;
   localparam int FLAG_SHORT_EST = 5;
   localparam int FLAG_TS_INVALID = 6;
+  localparam int FLAG_STS_FAIL = 7;
 
   // Demapper thresholds as amp * K >> S, with K the constellation midpoint
   // scaled by the CCDM gain of prespreading {1}
@@ -83,15 +84,21 @@ package mub_rx_pkg;
 
   // Frame context, latched at the frame start
   typedef struct packed {
-    logic              valid;
-    logic [7:0]        gen;
-    logic              ant_sel;
-    logic              est_seen;
-    logic              short_est;
-    logic              ts_seen;
-    logic [TIME_W-1:0] ts;
-    logic              ts_invalid;
-    logic [15:0]       fp_offset;
+    logic                         valid;
+    logic [7:0]                   gen;
+    logic                         ant_sel;
+    logic                         est_seen;
+    logic                         short_est;
+    logic                         ts_seen;
+    logic [TIME_W-1:0]            ts;
+    logic                         ts_invalid;
+    logic [15:0]                  fp_offset;
+    logic                         sts;
+    logic [STS_CTR_W-1:0]         sts_ctr;
+    logic                         sts_seen;
+    logic                         sts_fail;
+    logic signed [STS_DIFF_W-1:0] sts_diff;
+    logic [STS_QUAL_W-1:0]        sts_qual;
   } frame_ctx_s;
 
   // Packet descriptor
@@ -101,16 +108,21 @@ package mub_rx_pkg;
     logic              user;
   } desc_s;
 
-  // Trailer contents captured at the close of a packet
+  // Trailer contents captured at the close of a packet. An STS frame's
+  // quality replaces the link quality.
   typedef struct packed {
-    logic [TIME_W-1:0] ts;
-    logic [7:0]        gen;
-    logic [2:0]        rate;
-    logic              ant_sel;
-    logic [15:0]       flags;
-    logic [4:0]        mhr_len;
-    logic [13:0]       payload_len;
-    logic [15:0]       fp_offset;
+    logic [TIME_W-1:0]     ts;
+    logic [7:0]            gen;
+    logic [2:0]            rate;
+    logic                  ant_sel;
+    logic [15:0]           flags;
+    logic [4:0]            mhr_len;
+    logic [13:0]           payload_len;
+    logic [15:0]           fp_offset;
+    logic                  sts;
+    logic [STS_DIFF_W-1:0] sts_diff;
+    logic [STS_QUAL_W-1:0] sts_qual;
+    logic [STS_CTR_W-1:0]  sts_ctr;
   } trailer_s;
 
 endpackage

@@ -24,6 +24,7 @@ package mub_rx_tb_pkg;
   localparam int F_ABORTED = 4;
   localparam int F_SHORT = 5;
   localparam int F_TS_INV = 6;
+  localparam int F_STS_FAIL = 7;
 
   typedef int unsigned uint_q[$];
   typedef byte unsigned octet_q[$];

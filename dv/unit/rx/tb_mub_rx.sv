@@ -20,6 +20,9 @@ module tb_mub_rx;
   mub_sym_s           sym;
   mub_rxhdr_s         rxhdr;
   mub_rx_evt_s        evt;
+  logic        [31:0] sts_ctr;
+  mub_sts_res_s       sts_res;
+  mub_rx_sts_s        rx_sts;
   logic               tvalid;
   logic               tready;
   logic        [31:0] tdata;
@@ -38,8 +41,11 @@ module tb_mub_rx;
       .i_est      (est),
       .i_ts       (ts),
       .i_sym      (sym),
+      .i_sts_ctr  (sts_ctr),
+      .i_sts_res  (sts_res),
       .o_rxhdr    (rxhdr),
       .o_evt      (evt),
+      .o_sts      (rx_sts),
       .o_rx_tvalid(tvalid),
       .i_rx_tready(tready),
       .o_rx_tdata (tdata),
@@ -71,6 +77,9 @@ module tb_mub_rx;
     int     fp_offset;
     bit     hdr_may_be_zero;
     int     quality;
+    bit     sts;
+    int     sts_diff;
+    longint sts_ctr;
   } exp_s;
 
   localparam int SFD_GAP = 1000;
@@ -98,6 +107,7 @@ module tb_mub_rx;
   int     model_used;
   int     model_pkts;
   int     done_gen        [$];
+  mub_rx_sts_s done_sts   [$];
   int     cut_events;
   int     cut_packets;
   int     hdr_err_before;
@@ -237,9 +247,23 @@ module tb_mub_rx;
     end else if (done_gen.pop_front() != e.gen) begin
       fail($sformatf("frame %0d evt.gen differs from the trailer", e.id));
     end
+    if (done_sts.size() > 0) begin
+      mub_rx_sts_s s;
+      s = done_sts.pop_front();
+      if (s.valid != e.sts) fail($sformatf("frame %0d o_sts.valid %0d", e.id, s.valid));
+      if (e.sts && (s.fail != ((flags >> F_STS_FAIL) & 1) || s.diff != 12'(e.sts_diff)
+                    || s.quality != 8'(e.quality) || s.ctr != 32'(e.sts_ctr))) begin
+        fail($sformatf("frame %0d o_sts fail %0d diff %0d quality %0d ctr %h", e.id, s.fail,
+                       s.diff, s.quality, s.ctr));
+      end
+    end
     if (flags & (1 << F_CUT)) cut_packets++;
-    if ((w1 >> 20) != 0 || (w2 >> 29) != 0 || ((w3 >> 14) & 3) != 0) begin
+    if ((!e.sts && (w1 >> 20) != 0) || (w2 >> 29) != 0 || ((w3 >> 14) & 3) != 0) begin
       fail($sformatf("frame %0d unlisted trailer bits set", e.id));
+    end
+    if (e.sts && ((w1 >> 20) & 12'hFFF) != (e.sts_diff & 12'hFFF)) begin
+      fail($sformatf("frame %0d STS_DIFF %0d, expected %0d", e.id, (w1 >> 20) & 12'hFFF,
+                     e.sts_diff));
     end
     if (!((e.hdr_may_be_zero && ((w1 >> 16) & 7) == 0 && ((w2 >> 24) & 31) == 0
           && (w3 & 14'h3FFF) == 0)
@@ -279,8 +303,8 @@ module tb_mub_rx;
       end
     end
 
-    // Link quality of frames that were not cut short
-    if ((flags & (1 << F_ABORTED)) == 0 && quality != e.quality) begin
+    // Link quality of frames that were not cut short, and the STS quality
+    if (((flags & (1 << F_ABORTED)) == 0 || e.sts) && quality != e.quality) begin
       fail($sformatf("frame %0d quality %0d, expected %0d", e.id, quality, e.quality));
     end
   endfunction
@@ -305,7 +329,9 @@ module tb_mub_rx;
       if (evt.frame_done) begin
         done_count++;
         done_gen.push_back(evt.gen);
+        done_sts.push_back(rx_sts);
       end
+      if (rx_sts.valid && !evt.frame_done) fail("o_sts.valid without evt.frame_done");
       if (evt.cut) cut_events++;
       if (evt.dropped) begin
         drop_count++;
@@ -330,6 +356,8 @@ module tb_mub_rx;
     est    = '0;
     ts     = '0;
     sym    = '0;
+    sts_res = '0;
+    sts_ctr = '0;
   endtask
 
   task automatic clocks(int n);
@@ -372,6 +400,17 @@ module tb_mub_rx;
     ts.fp_offset = 16'(offset);
     @(negedge clk);
     ts = '0;
+  endtask
+
+  task automatic pulse_sts(bit fail_flag, int diff, int quality);
+    @(negedge clk);
+    sts_res.valid   = 1'b1;
+    sts_res.fail    = fail_flag;
+    sts_res.diff    = STS_DIFF_W'(diff);
+    sts_res.quality = STS_QUAL_W'(quality);
+    sts_res.ctr     = $urandom;
+    @(negedge clk);
+    sts_res = '0;
   endtask
 
   task automatic pulse_abort();
@@ -440,6 +479,9 @@ module tb_mub_rx;
     e.fp_offset = fp_offset;
     e.hdr_may_be_zero = 1'b0;
     e.quality = f.rx_quality;
+    e.sts = 1'b0;
+    e.sts_diff = 0;
+    e.sts_ctr = 0;
     e.flags |= f.rx_flags;
     e.data = f.rx_data;
     check_model_frame(f);
@@ -603,9 +645,109 @@ module tb_mub_rx;
     return f;
   endfunction
 
+  // One STS frame: trailer only with the STS fields. how: 0 passing result,
+  // 1 failing result, 2 abort before the result, 3 result ahead of the
+  // timestamp, 4 invalid timestamp, 5 closed by the next frame's SFD (the
+  // caller sends it)
+  task automatic run_sts_frame(int how);
+    int     gen = $urandom_range(255);
+    int     ant = $urandom_range(1);
+    bit     short_est = ($urandom_range(9) == 0);
+    int     fp_offset = $urandom_range(16'hFFFF);
+    longint ts_value = {$urandom, $urandom} & 40'hFF_FFFF_FFFF;
+    longint sfd_idx = {$urandom, $urandom} & 34'h3_FFFF_FFFF;
+    int     diff = $urandom_range(4094) - 2047;
+    int     quality = $urandom_range(255);
+    bit     sts_fail = (how == 1) || (how == 4) || ($urandom_range(3) == 0);
+    longint ctr = $urandom;
+    int     hdr_before = hdr_valid_count + stop_count;
+    exp_s   e;
+
+    frame_id++;
+    cfg.sts_mode = 1'b1;
+    sts_ctr      = 32'(ctr);
+    frame_start(gen, ant);
+    cfg.sts_mode = 1'($urandom);
+    sts_ctr      = $urandom;
+    clocks($urandom_range(40, 5));
+    pulse_est(short_est);
+    clocks($urandom_range(40, 5));
+
+    e.id = frame_id;
+    e.data = {};
+    e.flags = (short_est ? (1 << F_SHORT) : 0) | ((how == 4) ? (1 << F_TS_INV) : 0);
+    e.flags_optional = 0;
+    e.prefix_ok = 1'b0;
+    e.cut_len_known = 1'b0;
+    e.cut_words = 0;
+    e.dropped = 1'b0;
+    e.drop_expected = 1'b0;
+    e.drop_known = 1'b0;
+    e.ts = ts_value;
+    e.gen = gen;
+    e.ant = ant;
+    e.rate = 0;
+    e.mhr = 0;
+    e.len = 0;
+    e.fp_offset = fp_offset;
+    e.hdr_may_be_zero = 1'b0;
+    e.sts = 1'b1;
+    e.sts_ctr = ctr;
+    if (how == 2 || how == 5) begin
+      e.flags |= (1 << F_ABORTED) | (1 << F_STS_FAIL);
+      e.sts_diff = 0;
+      e.quality = 0;
+    end else begin
+      e.flags |= sts_fail ? (1 << F_STS_FAIL) : 0;
+      e.sts_diff = diff;
+      e.quality = quality;
+    end
+    expq.push_back(e);
+    cur_id = frame_id;
+
+    pulse_sfd(sfd_idx);
+    clocks($urandom_range(60, 10));
+    if (how == 3) begin
+      int done_before = done_count;
+      pulse_sts(sts_fail, diff, quality);
+      clocks($urandom_range(200, 20));
+      checks++;
+      if (done_count != done_before) fail("STS packet closed ahead of the timestamp");
+    end
+    pulse_ts(ts_value, how == 4, fp_offset);
+    clocks($urandom_range(2000, 100));
+    if (how == 2) pulse_abort();
+    // A result in the clock of an abort or after it belongs to no frame
+    if (how == 0 || how == 1 || how == 4 || how == 2) pulse_sts(sts_fail, diff, quality);
+    clocks(200);
+    checks++;
+    if (hdr_valid_count + stop_count != hdr_before) fail("rxhdr for an STS frame");
+  endtask
+
   // ===========================================================================
   // Scenarios
   // ===========================================================================
+  // STS frames of every outcome between data frames, with stray results
+  task automatic test_sts();
+    for (int round = 0; round < 3; round++) begin
+      // A result while a data frame decodes belongs to no STS frame
+      fork
+        begin
+          wait (dut.dec_r == 2'd1);
+          clocks($urandom_range(50, 1));
+          pulse_sts(1'($urandom), $urandom_range(4094) - 2047, $urandom_range(255));
+        end
+      join_none
+      cfg.sts_mode = 1'b0;
+      run_frame(random_frame());
+      for (int how = 0; how < 6; how++) run_sts_frame(how);
+      run_sts_frame(0);
+      cfg.sts_mode = 1'b0;
+      run_frame(random_frame());
+      drain();
+    end
+  endtask
+
   task automatic test_rates();
     int lens[4] = '{0, 1, 0, 1500};
     for (int r = 0; r < 6; r++) begin
@@ -920,6 +1062,7 @@ module tb_mub_rx;
       "b2b":          test_back_to_back();
       "reset":        test_reset();
       "noise":        test_noise();
+      "sts":          test_sts();
       "all": begin
         test_mac_headers();
         test_errors();
