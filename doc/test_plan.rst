@@ -332,8 +332,9 @@ top_sts_link                 Three STS frames of one session from A to B     Des
 top_sts_link_port1           The same with four segments at 0 dB, B on       Design review, S6                sts_tx_seg_2,
                              antenna port 1, 40 ppm apart                                                     sts_pass_seg_4,
                                                                                                               sts_rx_antenna_1
-top_sts_link_low_snr         The same with two segments at -5 dB over three  Secure ranging, multipath        sts_tx_seg_1,
-                             taps                                                                             sts_pass_seg_2
+top_sts_link_low_snr         The same with two segments at -5 dB, the first  Secure ranging, multipath        sts_tx_seg_1,
+                             path 6 dB below and 10 ns ahead of the                                           sts_pass_seg_2
+                             strongest
 top_sts_back_to_back         Frames started at once after each other with    Design review, S3                sts_back_to_back,
                              no commit between, every one on the next                                         sts_pass_seg_2
                              blocks of both counters
@@ -356,7 +357,7 @@ top_sts_then_data            A late STS start gives LATE with zero octets    Des
                              and advances nothing, then an STS frame and at                                   sts_pass_seg_1, sts_tx_late
                              once a data frame whose packet was written
                              before both
-top_sts_attack               An early copy of the preamble and SFD alone, 8  Secure ranging, early copy       sts_attack_flagged,
+top_sts_attack               An early copy of the preamble and SFD alone, 4  Secure ranging, early copy       sts_attack_flagged,
                              samples ahead of the frame, sets STS_FAIL with                                   sts_fail, sts_fail_tol,
                              STS_DIFF near the copy's lead, and the frame                                     sts_pass_seg_2
                              without the copy then passes
