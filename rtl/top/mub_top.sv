@@ -73,12 +73,12 @@ module mub_top
   mub_cir_rsp_s      cir_rsp;
   mub_sts_res_s      sts_res;
   mub_rx_sts_s       rx_sts;
+  mub_sts_key_s      sts_rx;
+  mub_sts_ctrl_s     sts_ctrl;
 
   // The STS units take these as they are connected
   /* verilator lint_off UNUSEDSIGNAL */
   mub_sts_key_s      sts_tx;
-  mub_sts_key_s      sts_rx;
-  mub_sts_ctrl_s     sts_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -119,8 +119,6 @@ module mub_top
     .o_rf_rx_en (o_rf_rx_en)
   );
 
-  // No STS check result until the STS receive path is connected
-  assign sts_res = '0;
 
   // ===========================================================================
   // Transmit path
@@ -129,6 +127,7 @@ module mub_top
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_cfg       (cfg),
+    .i_sts       (sts_tx),
     .i_cmd       (tx_cmd),
     .o_stat      (tx_stat),
     .i_tx_tvalid (i_tx_tvalid),
@@ -197,6 +196,19 @@ module mub_top
     .i_est    (est),
     .i_win    (win),
     .o_ts     (ts)
+  );
+
+  mub_sts u_sts (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_cfg      (cfg),
+    .i_rx_cmd   (rx_cmd),
+    .i_sts      (sts_rx),
+    .i_sts_ctrl (sts_ctrl),
+    .i_smp      (smp),
+    .i_tl       (tl),
+    .i_ts       (ts),
+    .o_res      (sts_res)
   );
 
   mub_rake u_rake (
