@@ -37,6 +37,7 @@ BER_OFF_FRAMES   ?= 8
 # Rate code 5 on an ideal channel, one payload per frame
 RATE5_RUNS       ?= 45
 RATE5_FRAMES     ?= 30
+RATE5_FE_SEEDS   ?= 10001,10004,10005,10011,10012,10014,10015,10024,10031,10045
 
 # STS check: honest frames and the early-copy attack, RUNS x FRAMES per point
 STS_RUNS         ?= 10
@@ -45,7 +46,7 @@ STS_FRAMES       ?= 10
 RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeout $(TARGET_TIMEOUT)
 
 .PHONY: targets target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset \
-        target-rate5 target-rate5-model target-sts
+        target-rate5 target-rate5-fe target-rate5-model target-sts
 
 targets: target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset target-rate5 \
          target-rate5-model
@@ -158,6 +159,21 @@ target-rate5:
 	  status=$$?; cat $(TARGET_BUILD)/rate5/float.log; exit $$status
 	$(PYTHON) dv/scripts/ber_frames.py $(TARGET_BUILD)/rate5/target_rate5_*/float.csv
 	@test "$$(cat $(TARGET_BUILD)/rate5/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
+
+# Rate code 5 again, with B's front-end output recorded and decoded by the float
+# receiver as well, on the runs where the RTL failed frames that the float
+# receiver decoded from the ADC samples
+target-rate5-fe:
+	rm -rf $(TARGET_BUILD)/rate5_fe
+	$(PYTHON) dv/scripts/target_runs.py ber --name target_rate5_fe --runs $(RATE5_RUNS) \
+	  --frames $(RATE5_FRAMES) --vectors $(RATE5_FRAMES) --len $(BER_LEN) --first-seed 5001 \
+	  --channel single --points '64qam:none' --seeds $(RATE5_FE_SEEDS) --fe-record \
+	  --out $(TARGET_BUILD)/rate5_fe/runs.yaml
+	$(PYTHON) dv/scripts/run_tests.py -j $(BER_JOBS) --timeout $(TARGET_TIMEOUT) \
+	  --lists $(TARGET_BUILD)/rate5_fe/runs.yaml --build $(TARGET_BUILD)/rate5_fe; \
+	  echo $$? > $(TARGET_BUILD)/rate5_fe/runs.status
+	$(PYTHON) dv/scripts/ber_fe.py --jobs $(BER_JOBS) $(TARGET_BUILD)/rate5_fe/target_rate5_fe_*_s*/
+	@test "$$(cat $(TARGET_BUILD)/rate5_fe/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
 
 # Rate-5 frame errors of the converters in the model, at several transmit scales
 target-rate5-model:

@@ -93,7 +93,7 @@ def ber_entry(args, name, rate, ebn0, ppm_a, ppm_b, seeds, vector_seeds):
         pre = [f"{GENERATOR} --rate {rate} --mhr 0 --len {args.length} --nrep 16 "
                f"--lane 0 --seed {seed} --out {{build}}/vec_{k}"
                for k, seed in enumerate(vector_seeds)]
-    return {
+    entry = {
         "name": name,
         "filelist": "dv/tb/tb_targets.f",
         "top": "tb_targets",
@@ -113,6 +113,10 @@ def ber_entry(args, name, rate, ebn0, ppm_a, ppm_b, seeds, vector_seeds):
         ],
         "timeout": args.timeout,
     }
+    if args.fe_record:
+        entry["filelist"] = "dv/tb/tb_targets_fe.f"
+        entry["plusargs"].append("+fe_record={build}/fe.rec")
+    return entry
 
 
 def ber_list(args):
@@ -137,6 +141,8 @@ def ber_list(args):
                                              [base + 100 * rate + index]))
                     continue
                 for seed in seeds:
+                    if args.seeds and seed not in args.seeds:
+                        continue
                     vector_seeds = [64 * seed + k for k in range(args.vectors)]
                     entries.append(ber_entry(args, f"{entry_name}_r{seed}", rate, ebn0, ppm_a,
                                              ppm_b, [seed], vector_seeds))
@@ -166,6 +172,10 @@ def main(argv=None):
     parser.add_argument("--vectors", type=int, default=1,
                         help="payloads per run (BER), each run its own entry when over 1")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per run")
+    parser.add_argument("--seeds", type=lambda text: {int(s) for s in text.split(",")},
+                        default=None, help="keep only these run seeds (BER, over one vector set)")
+    parser.add_argument("--fe-record", action="store_true",
+                        help="also record B's front-end output in fe.rec (BER)")
     args = parser.parse_args(argv)
 
     if args.kind == "timestamp":

@@ -130,12 +130,14 @@ class PilotTracker:
     """Second-order pilot phase loop and pilot amplitude average.
 
     Blocks must be passed in air order. Each MCIDS block updates the loop
-    with its own four pilots and is then corrected with the updated phase
-    and amplitude, so that the result is in DAC units again.
+    with its own pilots (all four unless positions names fewer) and is then
+    corrected with the updated phase and amplitude, so that the result is in
+    DAC units again.
     """
 
     def __init__(self, phase_gain=PHASE_GAIN, frequency_gain=FREQUENCY_GAIN,
-                 amplitude_weight=AMPLITUDE_WEIGHT):
+                 amplitude_weight=AMPLITUDE_WEIGHT, positions=PILOT_POSITIONS):
+        self.positions = list(positions)
         self.phase_gain = phase_gain
         self.frequency_gain = frequency_gain
         self.amplitude_weight = amplitude_weight
@@ -146,11 +148,12 @@ class PilotTracker:
         self.phases = []
 
     def correct(self, q):
-        pilots = np.array(PILOT_VALUES, dtype=np.float64)
+        values = dict(zip(PILOT_POSITIONS, PILOT_VALUES))
+        pilots = np.array([values[m] for m in self.positions], dtype=np.float64)
         flat = q.reshape(-1, MCIDS_SIZE)
         out = np.empty_like(flat)
         for index, block in enumerate(flat):
-            z = block[list(PILOT_POSITIONS)] @ pilots / (pilots @ pilots)
+            z = block[self.positions] @ pilots / (pilots @ pilots)
             predicted = self.phase + self.frequency
             error = float(np.angle(z * np.exp(-1j * predicted)))
             self.frequency += self.frequency_gain * error
@@ -406,18 +409,18 @@ def resample(samples, drift, chunk=65536):
     return out
 
 
-def _decode(samples, n_rep, known_header, chip_samples):
+def _decode(samples, n_rep, known_header, chip_samples, pilot_positions=PILOT_POSITIONS):
     acquisition = acquire(samples, n_rep)
     if acquisition is None:
         return None, None, None
-    tracker = PilotTracker()
+    tracker = PilotTracker(positions=pilot_positions)
     result = receive(acquisition.samples, acquisition.sfd_reference, acquisition.fingers,
                      chip_samples=chip_samples, known_header=known_header, tracker=tracker)
     return result, acquisition, tracker
 
 
 def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samples=1,
-                  carrier_ratio=None):
+                  carrier_ratio=None, pilot_positions=PILOT_POSITIONS):
     """Acquire and decode one frame from received samples.
 
     With carrier_ratio (carrier over 998.4 MHz) the sampling drift is taken
@@ -428,11 +431,15 @@ def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samp
     more with the pilot loop's residual over the whole frame, and the frame
     is decoded again when that moves its end by more than DRIFT_REDO_SAMPLES.
 
+    pilot_positions names the pilots that the phase loop and the amplitude
+    follow.
+
     Returns (RxResult, Acquisition), or (None, None) when no SFD is found.
     """
     samples = np.asarray(samples, dtype=np.complex128)
     if carrier_ratio is None:
-        result, acquisition, _ = _decode(samples, n_rep, known_header, chip_samples)
+        result, acquisition, _ = _decode(samples, n_rep, known_header, chip_samples,
+                                         pilot_positions)
         return result, acquisition
 
     first = acquire(samples, n_rep)
@@ -447,7 +454,8 @@ def receive_frame(samples, n_rep=framing.MIN_N_REP, known_header=None, chip_samp
             break
         drift = new_drift
         aligned = resample(samples * np.exp(-1j * step * ramp), drift)
-        result, acquisition, tracker = _decode(aligned, n_rep, known_header, chip_samples)
+        result, acquisition, tracker = _decode(aligned, n_rep, known_header, chip_samples,
+                                               pilot_positions)
         if acquisition is None:
             return None, None
         acquisition.drift = drift

@@ -1,0 +1,2 @@
+-F tb_targets.f
+mub_tb_fe_record.sv
