@@ -9,8 +9,10 @@ The transmit path buffers the MAC's packets and, on a start command, sends
 the oldest one as a frame on the three DAC lanes. The preamble and SFD are
 generated from the chip index. The header and payload are built block by
 block (bits, scrambling, mapping, prespreading and the codeset product) into
-one of two block buffers while the other is spread with its pilots. The
-unit is built from the leaf modules given in the following table.
+one of two block buffers while the other is spread with its pilots. With
+STS_MODE set in the bank, a start sends an STS frame instead, whose chips
+come from the unit's own STS generator (section 6). The unit is built from
+the leaf modules given in the following table.
 
 =================  ==============================================================
 Module             Function
@@ -20,7 +22,12 @@ mub_tx_bits        octet stream, HCS, CRC-32, scrambler, bit buffer and mapper
 mub_tx_ccdm        prespread buffer and codeset product, eight terms per clock
 mub_tx_spread      block buffers, preamble, SFD, pilots, MCIDS spreading, lanes
 mub_tx             command decode, status, frame settings, block scheduling
+mub_sts_gen        STS chips from AES-128 in counter mode (rtl/sts)
 =================  ==============================================================
+
+rtl/tx/tx.f reads rtl/sts/sts.f first, so every build that reaches tx.f
+(the whole design, make synth-tx and the unit testbench) reads the
+generator exactly once. rtl/mub_top.f must therefore not list sts.f again.
 
 2 Packet FIFO
 =============
@@ -73,11 +80,15 @@ start, more than MHR_LEN + 1,500         TXR_BAD_LEN      packet's count
 start, length fits                       TXR_OK           packet's count
 drop, entry held                         TXR_DROPPED      packet's count
 drop, no entry held                      TXR_NO_PACKET    0
+STS start, i_sts.ok set                  TXR_OK           0
+STS start, i_sts.ok clear                TXR_BAD_LEN      0
 =======================================  ===============  ==================
 
 A refused or dropped packet is removed. The lengths are checked against
 the MAC header length of i_cfg in the clock of the start, which is also
-when rate, MAC header length and N_rep are latched for the frame.
+when rate, MAC header length and N_rep are latched for the frame. An STS
+start takes no packet, so it is never refused for TXR_NO_PACKET and leaves
+the queue and pkt_ready as they were, whether it is accepted or refused.
 
 A start is accepted while no frame is in progress and in the clock of
 done, so frames can follow each other with no idle clock. The host must
@@ -185,7 +196,77 @@ bit 8 of n is set. The alternation and the SFD signs are applied from the
 pair index. In the data section chip 16 j + m of MCIDS block g carries
 (-1)^popcount(j AND m) times a pilot or a block output.
 
-6 Reset
+6 STS frames
+============
+
+6.1 Start
+---------
+
+With i_cfg.sts_mode set, an accepted start sends the STS frame of the air
+interface specification, section 12, after the usual preamble and SFD.
+In the clock of the start, mub_sts_gen latches the key and counter value
+of i_sts and the STS_SEG code, and mub_tx latches the code and N_rep. The
+host advances the active TX_V in the next clock, which the frame
+therefore does not see. A refused STS start sends nothing and leaves the
+generator idle.
+
+No block is built for an STS frame, so its end is set at the launch from
+N_rep and the segment count. Every launch clears the block schedule,
+because an STS frame started in the clock of a data frame's done would
+otherwise take that frame's block count as its length (assertion
+a_sts_no_blocks).
+
+6.2 Gaps and chips
+------------------
+
+The spreader keeps its two chip indices per clock and its five stages.
+In an STS frame, stage 2 sorts every chip after the SFD by its offset d
+from the SFD reference in chips. The chip lies in a gap when d mod 2,560
+is below 512, is an STS chip when it is not in a gap and d is below
+2,560 N_seg, and is sent as zero otherwise. Gap samples are zero on both
+rails with the lane valids high. STS chips take the preamble amplitude
+with the generator's sign, and no block buffer is read.
+
+The generator shows its next two chips from registers, and stage 3 takes
+them in the same clock. A chip index that appears in two clocks is taken
+once, as given in the following table.
+
+============  ===========================  =================================
+Sample base   Chip 0                       Chip 1
+============  ===========================  =================================
+even          next generator chip          the one after it when chip 0 is
+                                           an STS chip, else the next one
+odd           sign held from chip 1 of     next generator chip
+              the previous clock
+============  ===========================  =================================
+
+The generator has its first blocks 16 clocks after the start and gives
+128 chips per 10 clocks after that. The first STS chip is needed more than
+16,000 clocks after the start, and the spreader takes 1.5 chips per clock
+on average, so the generator is never empty when a chip is taken
+(assertion a_sts_chips_ready). All 2,048 N_seg chips are taken by the
+clock of done (a_sts_ends_with_frame).
+
+6.3 Abort
+---------
+
+An abort of an STS frame clears the DAC lanes as for a data frame, stops
+the generator and drops no packet. The next start flushes the generator
+again, so the stop only idles the AES core early (a_sts_idle_after_abort).
+A drop during an STS frame frees its packet's words at once, because the
+STS frame owns none.
+
+6.4 Synthesis
+-------------
+
+make synth-tx gives the unit with its generator 36,126 cells, 6,433
+registers and an area of 6,903.6 um2. At 332.8 MHz in the slow corner the
+synthesis timing gives a setup WNS of +1,193.7 ps, and the timer +1,288.2
+ps for setup and +32.3 ps for hold (unit alone, ideal clock, no wires).
+Of the register-to-register paths, the worst one into the generator has
+a slack of +2,061.1 ps.
+
+7 Reset
 =======
 
 Reset clears every control register, both queues and the frame in
@@ -194,7 +275,7 @@ are idle from the clock in which reset falls. The RAM enables are gated
 the same way. The block buffers and the prespread buffer are not reset.
 Their contents are used only after a block has been written.
 
-7 Settings out of range
+8 Settings out of range
 =======================
 
 The host refuses rate codes 6 and 7, MAC header lengths over 16 and N_rep
@@ -202,7 +283,11 @@ outside 16 to 128, so those values cannot reach the unit. The case
 statements of mub_tx and mub_tx_bits still map rate codes 6 and 7 to the
 row of rate 0. These branches are not reached by any test.
 
-8 Assertions
+The register port refuses STS_SEG code 3, so it cannot reach the unit
+either. The spreader would send it as four segments, as the generator
+counts it, and the generator's assertion fires on a start with that code.
+
+9 Assertions
 ============
 
 The concurrent assertions are given in the following table.
@@ -222,10 +307,15 @@ a_full_until_last              all lanes valid in every clock but the last
 a_no_gap                       no idle clock inside a frame
 a_block_built_a, _b            no block spread before it is built
 a_start_when_idle              no start while a frame is in progress
+a_sts_no_blocks                no block scheduled or built in an STS frame
+a_sts_chips_ready              no STS chip taken before the generator has it
+a_sts_no_underrun              generator never reports an underrun
+a_sts_ends_with_frame          every STS chip taken by the clock of done
+a_sts_idle_after_abort         generator idle in the clock of aborted
 =============================  ===========================================
 
-9 Verification
-==============
+10 Verification
+===============
 
 The unit testbench (dv/unit/tx) drives i_cmd, i_cfg and the stream input
 and checks the DAC port in every clock. For every frame it checks the
@@ -235,7 +325,16 @@ contiguous lanes, idle lanes at zero, the preamble and SFD against a and b
 built by the recursive construction in the testbench, every pilot chip
 and the two samples of every chip. Frames of the reference model's
 vectors (dv/scripts/gen_tx_vectors.py) are also compared sample by
-sample. The tests are given in the following table.
+sample.
+
+For an STS frame the testbench checks the same timing and preamble, the
+sample count of the air interface specification (section 12.1), zero
+gap samples and chips of +-10 on the in-phase rail held for two samples.
+The STS vectors of dv/scripts/sts_model_vectors.py are compared sample
+by sample. In every STS test the bank and i_sts are replaced by random
+values in the clock after the start, so a setting read later than the
+start shows as a difference from the model. The tests are given in the
+following table.
 
 =====================  ======================================================
 Test                   Stimulus
@@ -260,17 +359,35 @@ tx_reset               reset in a frame and during a write, a beat in the
 tx_back_to_back        second start in the clock of done
 tx_random              random packets (some unfit), starts, drops and aborts
                        against a queue model in the testbench
-tx_randinit_*          a model frame and the abort test from a random
-                       two-state start of the unit
+tx_randinit_*          a model frame, the abort test and a model STS frame
+                       from a random two-state start of the unit
+tx_sts_model_*         5 model STS frames: STS_SEG 0 to 2, N_rep 16 to 128,
+                       every lane, and one at the highest counter value
+                       that the limit allows
+tx_sts_after_*         a model STS frame after an STS frame aborted or reset
+                       inside its STS part, or started in the clock of done
+                       of a data frame or of an STS frame (two model frames
+                       with consecutive counter values)
+tx_sts_queue           refused STS starts with and without a buffered
+                       packet, an STS start with an empty queue, a drop
+                       and a write during an STS frame
+tx_sts_abort           aborts in the latency, the preamble, a gap, the
+                       chips and the last clocks of STS frames, and in the
+                       clock of done, then a model STS frame
+tx_random_sts          tx_random with a quarter of the starts STS starts,
+                       one in ten of them refused
 =====================  ======================================================
 
-The tests are listed in dv/tests/unit_tx.yaml and run with
-``make test-sim TESTS=unit_tx``. All 50 runs passed in the simulator.
+Every tx_sts test except tx_sts_queue and tx_random_sts also keeps a data
+packet in the queue across the STS frames and sends it whole afterwards.
 
-The faults in the following table were applied one at a time to a copy of
-the RTL in a build folder and caught by the test named. They are
-deliberate test faults, not part of the design, and they are not rerun by
-CI. They were applied while the unit was written and have not been
+The tests are listed in dv/tests/unit_tx.yaml and run with
+``make test-sim TESTS=unit_tx``. All 73 runs passed in the simulator.
+
+The data-frame faults in the following table were applied one at a time
+to a copy of the RTL in a build folder and caught by the test named. They
+are deliberate test faults, not part of the design, and they are not rerun
+by CI. They were applied while the unit was written and have not been
 repeated after the last change to the packet FIFO.
 
 ==================================================  ==========================
@@ -291,7 +408,28 @@ start refused in the clock of done                  model frame after frame
 TREADY low at the cut length with the FIFO full     fifo_full
 ==================================================  ==========================
 
-10 Limitations
+The STS faults in the following table were applied in the same way, one
+at a time, and each faulty copy was run with seed 1 in six tests: a model
+STS frame alone (tx_sts_model), after a data frame (tx_sts_after_frame)
+and after an STS frame (tx_sts_after_sts), tx_sts_queue, tx_sts_abort and
+tx_random_sts, with vectors of sts_model_vectors.py drawn from other
+seeds than those of the test list. They are also deliberate test faults,
+not part of the design, and they are not rerun by CI.
+
+==============================================  ==================================
+Fault                                           Caught by
+==============================================  ==================================
+odd base, chip 0 from the generator, not held   all six
+chip 0 taken on an odd base as well             all six
+gap of 510 chips                                all six
+block schedule kept at an STS launch            tx_sts_after_frame, tx_random_sts
+STS start pops the queue head                   all six
+generator started one clock after the start     all six
+gap chips not silenced                          all six
+generator not stopped at an abort               tx_sts_abort, tx_random_sts
+==============================================  ==================================
+
+11 Limitations
 ==============
 
 - A start while busy is high (outside the clock of done) gives no result.
@@ -302,3 +440,8 @@ TREADY low at the cut length with the FIFO full     fifo_full
   adds a path from the reset input to these outputs.
 - The data section of a frame is compared with the reference model only
   in the tx_model tests. The other tests check its pilots and length.
+- The STS part of a frame is compared with the model only in the tests
+  with vectors. tx_sts_queue and tx_random_sts check its gaps, chip
+  amplitudes, chip holds and length.
+- mub_tx takes i_sts.ok as given and does not check the counter limit or
+  STS_READY itself.
