@@ -73,13 +73,9 @@ module mub_top
   mub_cir_rsp_s      cir_rsp;
   mub_sts_res_s      sts_res;
   mub_rx_sts_s       rx_sts;
+  mub_sts_key_s      sts_tx;
   mub_sts_key_s      sts_rx;
   mub_sts_ctrl_s     sts_ctrl;
-
-  // The STS units take these as they are connected
-  /* verilator lint_off UNUSEDSIGNAL */
-  mub_sts_key_s      sts_tx;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Host
