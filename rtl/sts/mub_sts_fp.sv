@@ -482,6 +482,11 @@ module mub_sts_fp
     o_rotate |-> (i_head_re != {1'b1, {(STS_ACC_W - 1) {1'b0}}})
               && (i_head_im != {1'b1, {(STS_ACC_W - 1) {1'b0}}}));
 
+  readout_only_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s1_valid_r || s2_valid_r || s3_valid_r)
+    |-> (state_r inside {F_PASS1, F_GAP, F_PASS2, F_SEARCH}));
+
   done_when_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> (state_r == F_IDLE));
 

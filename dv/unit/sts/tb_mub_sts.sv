@@ -181,6 +181,8 @@ module tb_mub_sts;
   // ===========================================================================
   int     results = 0;
   longint last_cycle = -1;
+  longint done_cycle = -1;
+  int     abort_after_done = -1;
   longint res_cycle = -1;
   longint res_m = -1;
   mub_sts_res_s got;
@@ -200,6 +202,7 @@ module tb_mub_sts;
   always @(posedge clk) begin
     if (rst_n && dut.done) begin
       corr_checked = 1;
+      done_cycle   = cyc;
       for (int lag = 0; lag < STS_LAGS; lag++) begin
         check_eq($sformatf("A[%0d] re", lag + STS_LAG_FIRST), dut.u_corr.acc_re_r[lag],
                  want_re[lag]);
@@ -215,7 +218,8 @@ module tb_mub_sts;
   // ===========================================================================
   // abort_at: model index of an rx abort, or -1. ts_late: send the timestamp
   // only after the correlation is done.
-  task automatic run_frame(input longint abort_at, input bit ts_late, input bit new_ctrl);
+  task automatic run_frame(input longint abort_at, input bit ts_late, input bit new_ctrl,
+                           input bit no_start = 0);
     longint end_m;
     longint ts_m;
     bit     ts_sent;
@@ -236,11 +240,13 @@ module tb_mub_sts;
     sts_key.v      = case_v;
 
     while (m_lane0 < end_m + 300) begin
-      tl.frame_start <= crossing(sfd_m - START_BEFORE);
+      tl.frame_start <= crossing(sfd_m - START_BEFORE) && !no_start;
       tl.sfd         <= crossing(sfd_m - SFD_BEFORE);
       tl.sfd_idx     <= SIDX_W'((sfd_m + shift) % INDEX_MOD);
       tl.drift       <= DRIFT_W'(case_value("drift"));
-      rx_cmd.abort   <= crossing(abort_at);
+      rx_cmd.abort   <= crossing(abort_at)
+                        || (abort_after_done >= 0 && done_cycle >= 0
+                            && cyc == done_cycle + abort_after_done);
       ts.valid       <= 1'b0;
       if (!ts_sent && (ts_late ? (last_cycle >= 0 && cyc > last_cycle + 150) : m_lane0 >= ts_m)) begin
         ts_sent      = 1;
@@ -341,6 +347,29 @@ module tb_mub_sts;
         check_eq("results after an abort", results, 0);
         corr_checked = 0;
         last_cycle   = -1;
+        run_frame(-1, 0, 0);
+        check_result();
+      end
+
+      // An abort while the lags are read out gives no result and leaves
+      // nothing behind for the frame played again
+      "abort_readout": begin
+        abort_after_done = $urandom_range(120);
+        run_frame(-1, 0, 0);
+        check_eq("results after an abort in the read-out", results, 0);
+        abort_after_done = -1;
+        corr_checked     = 0;
+        last_cycle       = -1;
+        run_frame(-1, 0, 0);
+        check_result();
+      end
+
+      // An SFD with no frame start after reset starts no check
+      "stray": begin
+        run_frame(-1, 0, 0, 1);
+        check_eq("results after a stray SFD", results, 0);
+        check_eq("correlations after a stray SFD", corr_checked, 0);
+        last_cycle = -1;
         run_frame(-1, 0, 0);
         check_result();
       end
