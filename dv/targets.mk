@@ -49,7 +49,7 @@ RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeou
         target-rate5 target-rate5-fe target-rate5-model target-sts
 
 targets: target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset target-rate5 \
-         target-rate5-model
+         target-rate5-model target-sts
 
 # ------------------------------------------------------------------------------
 # Timestamp error
