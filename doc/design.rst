@@ -228,8 +228,9 @@ sts_res.valid is never high in the clock of any of them.
 
 The back end writes the trailer-only packet of an STS frame when both ts
 and sts_res of that frame have arrived, and takes sts_res only while
-that STS frame is open. A packet closed by an abort before the result
-carries ABORTED and STS_FAIL with a zero STS_DIFF and quality. With
+that STS frame is open. A packet closed before the result, by an abort or
+by the SFD of a next frame, carries ABORTED and STS_FAIL with a zero
+STS_DIFF and quality. With
 rx_evt.frame_done of every STS packet, the back end gives rx_sts
 (mub_rx_sts_s) to the host, which loads RX_STS and RX_STS_CTR from it.
 The host advances the active RX_V in the clock of sts_res.valid with fail

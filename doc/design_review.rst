@@ -368,8 +368,9 @@ list of dv/tests/top.yaml until the receive side of the unit is built.
        start writes LATE and a refused start BAD_LEN, both with zero
        octets.
      - host_sts (late and aborted waiting STS starts give no drop and
-       zero octets), top_sts_then_data. A transmit unit test with a data
-       packet queued behind STS starts is not yet on the main branch.
+       zero octets), tx_sts_queue and tx_sts_abort (refused and accepted
+       STS starts with and without buffered packets, aborts in every part
+       of an STS frame), top_sts_then_data
    * - S5
      - One noise-free path. The STS offset from sfd_idx was compared with
        the preamble first path measured from the estimate's peak bin,
@@ -425,7 +426,8 @@ list of dv/tests/top.yaml until the receive side of the unit is built.
        frame, and an aborted packet carries ABORTED and STS_FAIL with a
        zero STS_DIFF and quality.
      - host_sts (a result in the clock of rx_cmd.abort is discarded),
-       top_sts_abort
+       sts_rx_abort and sts_rx_abort_readout (aborts in the correlation
+       and the read-out), top_sts_abort
    * - S10
      - A counter is written, a commit requested and then replaced by a
        second request, and the written mark is lost. An advance in the
