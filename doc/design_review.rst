@@ -378,10 +378,10 @@ list of dv/tests/top.yaml until the receive side of the unit is built.
        a whole sample and left out the timestamp's corrections and its
        half-sample term. A frame with an invalid timestamp passed.
      - High
-     - The STS first path is a time in the timestamp's units with
-       STS_ALIGN = -32 (mub_sts description, section 5.3), STS_DIFF is
-       its difference to the RX timestamp, and a frame with TS_INVALID
-       fails.
+     - The STS first path is a time in the timestamp's units with a
+       fixed alignment term (mub_sts description, section 5.3),
+       STS_DIFF is its difference to the RX timestamp, and a frame with
+       TS_INVALID fails.
      - test_single_path_every_fraction of the reference model's
        test_sts_rx.py (64 fractions, N_seg 1 and 4, within 4/64 sample of
        the true time), top_sts_link

@@ -732,11 +732,11 @@ never touched (section 3).
 The receive path latches K, the active RX_V and N_seg at acq_evt.acquired
 and runs acquisition, the channel estimate and the first-path unit on the
 preamble as for any frame, which gives the RX timestamp ts. It then
-correlates the STS at 64 lags, -56 to +7 samples around the SFD reference
-of the tracked path, finds the STS first path and expresses it as a time
-ts_sts in the units of ts, with the antenna delay removed as in ts. The
-STS unit description (section 5) gives the search, the fit, the drift
-correction and the quality in full. The result is
+correlates the STS at 64 lags around the SFD reference of the tracked path
+(STS unit description, section 4), finds the STS first path and expresses
+it as a time ts_sts in the units of ts, with the antenna delay removed as
+in ts. The STS unit description (section 5) gives the search, the fit, the
+drift correction and the quality in full. The result is
 
 .. code-block:: text
 
@@ -758,12 +758,12 @@ The frame passes when every one of these holds:
 * the quality is at least STS_MIN_QUAL.
 
 Otherwise STS_FAIL is set. STS_DIFF and the quality are zero when the
-frame may not use its counter value, when no lag crosses the threshold
-and when an abort closes the packet. Because of the third rule, FP_WINDOW
+frame may not use its counter value, when no lag crosses the threshold and
+when an abort closes the packet. Because of the third rule, FP_WINDOW
 should be at most 56 bins for STS frames, so that the preamble search
-never reports a first path that the STS check cannot see. A frame that may not use its
-counter value sets ERROR.STS_KEY or ERROR.STS_LIMIT as on transmit, in the
-clock of its result.
+never reports a first path that the STS check cannot see. A frame that may
+not use its counter value sets ERROR.STS_KEY or ERROR.STS_LIMIT as on
+transmit, in the clock of its result.
 
 The active RX_V[31:0] advances by 16 N_seg in the clock of the result of
 a frame that passes. A frame that fails, or ends before its result, leaves
@@ -779,12 +779,11 @@ STS_TOL and STS_MIN_QUAL the pass rule.
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The packet of an STS frame is the trailer of section 4 with the STS
-fields. RX_STS and RX_STS_CTR show the fields of every STS packet, also
-of one closed by an abort, from the clock after its rx_evt.frame_done, and
-hold them until the next STS packet. RX_STS_CTR is the
-RX_V[31:0] that the frame latched, so software can find the peer's
-counter after a loss. A frame that leaves no packet leaves both registers
-unchanged.
+fields. RX_STS and RX_STS_CTR show the fields of every STS packet, also of
+one closed by an abort, from the clock after its rx_evt.frame_done, and
+hold them until the next STS packet. RX_STS_CTR is the RX_V[31:0] that the
+frame latched, so software can find the peer's counter after a loss. A
+frame that leaves no packet leaves both registers unchanged.
 
 5.11.5 Requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~
