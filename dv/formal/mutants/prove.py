@@ -35,6 +35,8 @@ CONTROLS = {
     "M01": (14, "add_r  <= 1'b0;", "add_r  <= 1'b1;"),
     "M08": (0, "CORDIC_W'(2 ** MAG_IN_W - 1)", "CORDIC_W'(2 ** MAG_IN_W - 3)"),
     "M26": (0, "(SYM_W + 2)'(t_re_r[2*k+1]);", "(SYM_W + 2)'(t_re_r[2*k+1]) + (SYM_W + 2)'(1);"),
+    "M39": (0, "* (2 * LO_W)'(s1_im_r[LO_W-1:0]);", "* (2 * LO_W)'(s1_im_r[LO_W-1:1]);"),
+    "M40": (0, "* (2 * LO_W)'(s1_re_r[LO_W-1:0]);", "* (2 * LO_W)'(s1_re_r[LO_W-1:1]);"),
 }
 
 PASS_TEXT = {
