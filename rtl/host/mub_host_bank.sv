@@ -131,11 +131,13 @@ module mub_host_bank
 
   function automatic logic has_room(input logic [STS_CTR_W-1:BLOCK_SHIFT] groups,
                                     input logic [1:0] seg);
+    logic full;
     case (seg)
-      2'd0:    return !(&groups);
-      2'd1:    return !(&groups[STS_CTR_W-1:BLOCK_SHIFT+1]);
-      default: return !(&groups[STS_CTR_W-1:BLOCK_SHIFT+2]);
+      2'd0:    full = &groups;
+      2'd1:    full = &groups[STS_CTR_W-1:BLOCK_SHIFT+1];
+      default: full = &groups[STS_CTR_W-1:BLOCK_SHIFT+2];
     endcase
+    return !full;
   endfunction
 
   assign tx_v_advanced = i_tx_advance ? advanced(tx_v_r, i_tx_seg) : tx_v_r;
