@@ -217,6 +217,12 @@
                      label, rx_sts, diff, pkt.quality(), flags[FLAG_STS_FAIL]));
     apb[1].read_expect(REG_RX_STS_CTR, ctr);
 
+    // every frame of these tests may use its counter
+    apb[1].read(REG_ERROR, rx_sts);
+    if (rx_sts[ERROR_STS_KEY] || rx_sts[ERROR_STS_LIMIT])
+      fail($sformatf("%s: ERROR %h, the frame met STS_READY clear or a full counter", label,
+                     rx_sts));
+
     // B's counter advances only on a pass
     if (expect_pass && !flags[FLAG_ABORTED]) mac[1].advance_sts_rx(n_seg);
     mac[1].check_sts_state(label);
@@ -237,6 +243,8 @@
     int              starts_before;
     ctr           = mac[1].sts_active.rx_v[31:0];
     starts_before = rx_source.starts.size();
+    if (!mac[0].sts_ready() || !mac[1].sts_ready())
+      fail($sformatf("test sequence: %s sent with STS_READY clear on A or B", label));
     sts_send(vec, info, frame);
     sts_wait_packet(label, 20000, pkt);
     if (pkt == null) return;
@@ -310,8 +318,10 @@
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     sts_exchange("wrong key", sts_vecs[0], sts_infos[0], 1'b0, 1'b0);
 
-    // B one frame behind, then one frame ahead
+    // B one frame behind, then one frame ahead. A key load needs both
+    // counters loaded again before STS_READY returns.
     mac[1].write_sts_key(sts_infos[0].key);
+    mac[1].write_sts_tx_v(128'(rng.next()));
     mac[1].write_sts_rx_v(sts_infos[0].v);
     mac[1].commit();
     sts_exchange("counter one frame behind", sts_vecs[1], sts_infos[1], 1'b0, 1'b0);
