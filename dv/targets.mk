@@ -37,7 +37,7 @@ BER_OFF_FRAMES   ?= 8
 # Rate code 5 on an ideal channel, one payload per frame
 RATE5_RUNS       ?= 45
 RATE5_FRAMES     ?= 30
-RATE5_FE_SEEDS   ?= 10001,10004,10005,10011,10012,10014,10015,10024,10031,10045
+RATE5_FE_SEEDS   ?= 10001,10004,10005,10011,10012,10014,10015,10024,10029,10031,10045
 
 # STS check: honest frames and the early-copy attack, RUNS x FRAMES per point
 STS_RUNS         ?= 10
@@ -161,8 +161,8 @@ target-rate5:
 	@test "$$(cat $(TARGET_BUILD)/rate5/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
 
 # Rate code 5 again, with B's front-end output recorded and decoded by the float
-# receiver as well, on the runs where the RTL failed frames that the float
-# receiver decoded from the ADC samples
+# receiver as well, on the runs in which target-rate5 found frames that the RTL
+# alone failed (on commits 34f9121 and 2f53331)
 target-rate5-fe:
 	rm -rf $(TARGET_BUILD)/rate5_fe
 	$(PYTHON) dv/scripts/target_runs.py ber --name target_rate5_fe --runs $(RATE5_RUNS) \
