@@ -231,6 +231,8 @@ module mub_sts_corr
   for (genvar lag = 0; lag < STS_LAGS; lag++) begin : g_lag
     logic signed [SUM_W-1:0] sum_re;
     logic signed [SUM_W-1:0] sum_im;
+    logic signed [SUM_W-1:0] sum_re_r;
+    logic signed [SUM_W-1:0] sum_im_r;
 
     always_comb begin
       sum_re = '0;
@@ -248,6 +250,16 @@ module mub_sts_corr
       end
     end
 
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_start) begin
+        sum_re_r <= '0;
+        sum_im_r <= '0;
+      end else begin
+        sum_re_r <= sum_re;
+        sum_im_r <= sum_im;
+      end
+    end
+
     // The ring turns toward slot 0 for the read-out, one lag per rotation
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_start) begin
@@ -257,8 +269,8 @@ module mub_sts_corr
         acc_re_r[lag] <= acc_re_r[(lag+1)%STS_LAGS];
         acc_im_r[lag] <= acc_im_r[(lag+1)%STS_LAGS];
       end else begin
-        acc_re_r[lag] <= acc_re_r[lag] + STS_ACC_W'(sum_re);
-        acc_im_r[lag] <= acc_im_r[lag] + STS_ACC_W'(sum_im);
+        acc_re_r[lag] <= acc_re_r[lag] + STS_ACC_W'(sum_re_r);
+        acc_im_r[lag] <= acc_im_r[lag] + STS_ACC_W'(sum_im_r);
       end
     end
   end
