@@ -283,3 +283,88 @@ Drift correction drift_corr    8        signed, at most 84 in magnitude
 STS_DIFF                       12       signed, +-2,047, 1/64 sample
 Quality                        8        unsigned
 =============================  =======  ======================================
+
+8 Receive check tests
+=====================
+
+The receive testbench (dv/unit/sts/tb_mub_sts.sv) drives mub_sts with
+derotated samples recorded from the reference model. ``sts_model_vectors.py
+rx`` sends one STS frame through the model's analog path with one path of
+a given delay, Gaussian noise at a given SNR per sample and the ADC's
+rounding and limits, at four rail units per ADC step. ``sts_rx_case.py``
+then draws the rest of the frame from its seed: an offset added to every
+sample index (modulo 2^34), the lane of the first sample, tl.drift, the
+antenna delay, the RX timestamp and the pass-rule settings. It runs the
+model's receive functions (sts_correlate, sts_first_path, sts_time and
+sts_check in dv/model/mub_model/rx_float.py) on the same samples with the
+chips that the receiver will use, and writes the expected values. No
+expected value is taken from the RTL.
+
+Every value is compared exactly, with no tolerance. Section 5 defines
+each step in integers, the model follows those rules, and its
+floating-point sums stay exact because A is below 2^21 per rail and P below
+2^43, well inside a 53-bit mantissa. The testbench compares A[t] of all 64
+lags on both rails and E when the correlator is done, t_m, delta and
+ts_sts inside the unit, and the fail flag, STS_DIFF, the quality and the
+counter value of sts_res. It also checks that a frame gives exactly one
+result and that the result comes before the stream passes sfd_idx + 5120
+N_seg + 1023, the sample of tl.release_fe.
+
+The tests are listed in dv/tests/unit_sts.yaml under the names sts_rx_*
+and are given in the following table.
+
+======================  ========================================================
+Test                    Stimulus and check
+======================  ========================================================
+sts_rx_seg1             one segment at 0 dB per sample
+sts_rx_seg2             two segments at -10 dB per sample
+sts_rx_seg4             four segments at -15 dB per sample
+sts_rx_clean            one segment without noise, path between two samples
+sts_rx_wrap             the sample index wraps at 2^34 inside the STS
+sts_rx_wrong_key        the receiver's key one bit off, so no lag passes, with
+                        STS_FAIL and zero fields
+sts_rx_not_ok           i_sts.ok clear, STS_FAIL with zero fields
+sts_rx_ts_invalid       the preamble timestamp invalid
+sts_rx_far_path         FP_OFFSET of 3,585, one unit past the lag window
+sts_rx_tol_over         STS_DIFF of 33 against an STS_TOL of 32
+sts_rx_tol_edge         STS_DIFF of -32 against an STS_TOL of 32, which passes
+sts_rx_saturate         STS_DIFF limited to +2,047
+sts_rx_min_qual         the quality under an STS_MIN_QUAL of 200
+sts_rx_late_ts          ts after the correlation, so the result waits for it
+sts_rx_live_ctrl        STS_CTRL written after the last needed sample, which the
+                        frame does not see
+sts_rx_abort            an abort inside the STS, with no result, then the same
+                        frame in full
+sts_rx_abort_readout    an abort 0 to 120 clocks into the read-out, with no
+                        result, then the same frame in full
+sts_rx_stray            an SFD with no frame start after reset, which starts
+                        no check, then a frame
+sts_rx_randinit         sts_rx_seg1 from a random two-state start of mub_sts
+======================  ========================================================
+
+All 23 runs passed at 0be82a2 in ``make test-sim TESTS=unit_sts``. The
+recorded frames hold one path and no sampling drift, so tl.drift reaches
+only the arithmetic of drift_corr here. Multipath, a real clock offset,
+the early copy of an attack and the rate of early first paths are left to
+the top-level tests and to make target-sts.
+
+The unit synthesized alone with its generator and AES core (make
+synth-sts) at 0be82a2 has the figures given in the following table.
+
+=============================  ======================
+Quantity                       Value
+=============================  ======================
+Cells                          54,979
+Registers                      6,491
+Area                           6,941.3 um2
+Setup slack, synthesis timing  +972.1 ps, slow corner
+Setup slack, register paths    +1,947.4 ps
+Setup and hold slack, timer    +999.5 ps and +17.5 ps
+=============================  ======================
+
+The worst path is an input-to-output path of the synthesis constraints
+(rx_cmd.abort to sts_res.valid, depth 4). In the correlator the lag sum of
+three samples and its accumulation take separate clocks. Without the
+register between them the correlator alone had 1,280 fewer flops and a
+smaller area, but the whole unit grew to 61,416 cells and 7,224.6 um2, so
+the register was kept.
