@@ -313,8 +313,7 @@ The plan of the secure-ranging unit (STS frames, air interface
 specification, section 12) was reviewed before its design work in the
 same way, against the requirements and the released design. Its cases
 are given in the following table. A row whose test does not exist yet
-says so. The top-level STS tests (top_sts_*) stand in the known-issue
-list of dv/tests/top.yaml until the receive side of the unit is built.
+says so.
 
 .. list-table::
    :header-rows: 1
