@@ -368,3 +368,129 @@ three samples and its accumulation take separate clocks. Without the
 register between them the correlator alone had 1,280 fewer flops and a
 smaller area, but the whole unit grew to 61,416 cells and 7,224.6 um2, so
 the register was kept.
+
+9 AES core and generator tests
+==============================
+
+9.1 AES core
+------------
+
+The AES testbench (dv/unit/sts/tb_mub_sts_aes.sv) compares every result
+of mub_sts_aes with an expected ciphertext. The expected values are the
+examples of FIPS-197, appendices B and C.1, typed into the testbench, and
+64 random keys and blocks whose ciphertexts the reference model writes
+(``sts_model_vectors.py aes``). The model's cipher is checked against the
+same examples and against the Python cryptography package in its own
+pytest suite. A scoreboard requires each result exactly 11 clocks after
+its accepted start and checks that o_block does not change between two
+o_done pulses. The driver changes i_key and i_block in every clock other
+than the start clock, so a core that read them later would fail.
+
+The tests are given in the following table.
+
+================  ==========================================================
+Test              Stimulus and check
+================  ==========================================================
+sts_aes_fips      the two FIPS-197 examples, o_ready low after a start, the
+                  result held while idle
+sts_aes_vectors   32 model blocks back to back, which must take exactly 10
+                  clocks each, then 32 with random gaps
+sts_aes_reset     reset 0 to 11 clocks after a start, no o_done after it,
+                  then a clean block
+sts_aes_clear     i_clear in each round, with a start in the same clock in
+                  every second case, no o_done after it, then a clean block
+sts_aes_randinit  sts_aes_fips from a random two-state start of the core
+================  ==========================================================
+
+9.2 Generator
+-------------
+
+The generator testbench (dv/unit/sts/tb_mub_sts_gen.sv) takes chips at a
+set pace without looking at o_valid, as the transmit path does, and
+compares every chip taken with the chips that the reference model writes
+(``sts_model_vectors.py chips``). The paces are given in the following
+table.
+
+======  ====================================================================
+Pace    Chips taken per clock
+======  ====================================================================
+max     two in every clock
+tx      one and two in turn (1.5 on average), with 342 idle clocks between
+        segments
+random  zero, one or two, drawn in every clock
+======  ====================================================================
+
+Takes begin LEAD_CLOCKS after the start. In every clock of a take the
+testbench requires two chips on offer unless fewer remain in the frame,
+o_underrun low and o_busy high. It also requires o_busy high in every
+clock of the lead, and o_valid and o_busy low after the frame's last chip.
+Frames that follow each other are started in the clock of the previous
+frame's last take, with V advanced by 16 N_seg.
+
+The tests are given in the following table.
+
+===================  =======================================================
+Test                 Stimulus and check
+===================  =======================================================
+sts_gen_seg0_max     three one-segment frames at the max pace
+sts_gen_seg1_tx      two two-segment frames at the tx pace
+sts_gen_seg2_random  two four-segment frames at the random pace, two seeds
+sts_gen_example      the key and V of the example of section 12.2 of the
+                     air interface specification, one segment, tx pace
+sts_gen_seg2_limit   four segments from V[31:0] = FFFFFFBF, the largest
+                     counter the host accepts for them
+sts_gen_stop         12 frames cut by i_stop or by a new start, 0 to 15
+                     clocks or 16 to 700 chips in, a start and a stop in
+                     the same clock in every fourth restart, each followed
+                     by a whole frame
+sts_gen_early        a take in the clock after the start, which sets
+                     o_underrun, held while o_busy stays high and cleared
+                     by the next start
+sts_gen_overtake     a take after the frame's last chip, which sets
+                     o_underrun and must be reported by a_take_inside_frame
+                     (run through dv/unit/common/expect_assertion.py)
+sts_gen_randinit     a two-segment frame at the random pace from a random
+                     two-state start of the generator
+===================  =======================================================
+
+9.3 Assertions
+--------------
+
+The assertions at the end of the two modules are given in the following
+table. They are checked in every simulation that includes the modules.
+
+==========================  ================================================
+Assertion                   Property
+==========================  ================================================
+a_start_when_ready          mub_sts_aes starts only with o_ready, unless
+                            i_clear is high
+a_round_range               the round count never passes 10
+a_done_after_rounds         an accepted block gives o_done 11 clocks later
+                            unless a clear comes first
+a_done_one_clock            o_done is never high in two clocks in a row
+a_seg_code                  no generator start with STS_SEG code 3
+a_take_range                i_take is never 3
+a_take_inside_frame         no take past the frame's last chip
+a_no_underrun_after_lead    from LEAD_CLOCKS after the start, no take within
+                            the frame exceeds the chips on offer
+a_held_bound                buffered and requested blocks never exceed two
+a_done_has_room             a finished block always finds the next buffer
+                            empty
+a_empty_cur_empty_next      an empty current block means an empty next one
+a_count_range               the current block never holds more than 128
+                            chips
+==========================  ================================================
+
+a_no_underrun_after_lead cannot fire on the design as built, so no test
+in the list reaches it. It was seen to fire on a copy with a deliberate
+fault that requests a block only into an empty buffer. That run was made
+by hand and is not part of the test list.
+
+9.4 Results
+-----------
+
+All 20 runs of sts_aes_* and sts_gen_* passed at 2c9ada0 in ``make
+test-sim TESTS=unit_sts``. ``make test-model`` runs
+dv/unit/sts/test_sbox.py, which checks that mub_sts_sbox.sv is exactly
+the output of gen_sbox.py and that its table equals the reference model's
+S-box.
