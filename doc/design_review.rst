@@ -383,7 +383,7 @@ says so.
        TS_INVALID fails.
      - test_single_path_every_fraction of the reference model's
        test_sts_rx.py (64 fractions, N_seg 1 and 4, within 4/64 sample of
-       the true time), top_sts_link
+       the true time), sts_rx_clean, sts_rx_ts_invalid, top_sts_link
    * - S6
      - Devices 40 ppm apart. The STS peak lies at the mean time of its
        chips, up to 0.43 sample after the SFD reference at N_seg 4, so
@@ -414,7 +414,9 @@ says so.
      - The lags are -56 to +7 with no noise lags. A frame whose preamble
        first path lies more than 56 samples ahead fails, and FP_WINDOW
        should be at most 56 bins for STS frames.
-     - Not yet written.
+     - sts_rx_far_path (FP_OFFSET one unit past the lag window). A
+       top-level test with a first path more than 32 samples ahead is not
+       yet written.
    * - S9
      - An abort in segment 2 left the back end waiting for an STS result
        that never came, so the output stalled, or a late result passed to
