@@ -583,7 +583,76 @@ known issue at the float receiver's frame error rate of 6.7e-3
 (target-rate5), with the RTL's own amplitude bias on top of it (section
 5.3).
 
-6 Known issues
+6 STS check
+===========
+
+6.1 Method
+----------
+
+make target-sts runs the testbench tb_sts_targets (dv/tb/tb_sts_targets.sv,
+file list dv/tb/tb_sts_targets.f) with the devices and models of section
+1. Device B is reset before every frame and loaded with the session key
+and with RX_V equal to the frame's counter value. It runs with
+FRAME_CFG.STS_MODE set, FP_WINDOW 56 and STS_CTRL at its reset value
+(STS_THRESH 16.0, STS_FLOOR 4, STS_TOL 32, STS_MIN_QUAL 32). For an honest
+frame device A sends the reference model's STS frame from the same counter
+value every time, and its DAC output is compared with the model sample by
+sample. For the attack the frame file is played into the channel in A's
+place. It holds the real STS frame behind a copy of its preamble and SFD
+alone, which leads by 4 samples at the same level. The per-sample SNR is
+taken against the received preamble power as in section 1, and for the
+attack against the received power of the real frame's STS chips, which
+equals that of an honest preamble. Clock offsets are drawn per run, up to
+20 ppm either way.
+
+The true time is that of section 1, on the first path. For the attack it
+is the copy's, because the copy is the first path of the preamble. A frame
+fails when its trailer carries STS_FAIL. The STS time is the RX timestamp
+plus STS_DIFF, and an STS path counts as early or late when the STS time
+lies more than one sample ahead of or behind the true time.
+
+6.2 Results
+-----------
+
+The points were measured on commit 82f29f1 with 10 runs of 10 frames each
+on seeds 3001 to 3610, and the results are given in the following table.
+STS_DIFF is given in 1/64 sample (15.65 ps) over the frames with an STS
+path, and p95 is the 95th percentile of its magnitude. The requirements
+set no target for these figures.
+
+======  ==========  ======  =====  ======  ========  =====  =====  ===  =====  ====
+Point   Channel     SNR     N_seg  Frames  STS_FAIL  Mean   RMS    p95  Early  Late
+======  ==========  ======  =====  ======  ========  =====  =====  ===  =====  ====
+Honest  one path    -15 dB  1      100     0         0.5    6.0    13   0      0
+Honest  one path    -15 dB  4      100     0         -0.8   4.5    9    0      0
+Honest  first path  -15 dB  1      99      12        78.7   222.8  644  0      12
+Honest  first path  -15 dB  4      100     0         -0.3   8.4    16   0      0
+Honest  one path    +20 dB  1      100     0         0.0    1.7    3    0      0
+Attack  one path    -15 dB  1      99      99        255.9  256.0  265  0      99
+Attack  one path    +20 dB  1      100     100       256.1  256.1  259  0      100
+======  ==========  ======  =====  ======  ========  =====  =====  ===  =====  ====
+
+No honest frame took an early STS path. The STS time of the honest frames
+lay between 29 units ahead of and 649 units behind the true time. Every
+attack frame failed, with STS_DIFF from 242 to 270 against the copy's lead
+of 256, so the STS path stayed on the real frame.
+
+With one segment on the first-path profile (section 3.2) at -15 dB, 12 of
+99 frames failed with STS_DIFF from 620 to 656. In these frames the STS
+check did not take the first path and found the strongest path 10 ns
+later. At one segment and -15 dB the first path's lag power lies near the
+threshold of 16 times E (STS unit description, section 5.4), and with four
+segments, 6 dB more, no frame of that profile failed.
+
+Two frames at -15 dB left no packet, one of the first-path profile with one
+segment (seed 3204) and one attack frame (seed 3503). In both, B acquired
+the preamble but found no SFD within N_rep + 8 pairs and counted a false
+alarm, which is a miss of the preamble receiver before any STS step. These
+frames are missing from the counts, and make target-sts reports the two
+runs as failed. The measurement took about 12 minutes with three
+simulations at a time.
+
+7 Known issues
 ==============
 
 The following are open for the measured targets.
@@ -613,6 +682,11 @@ The following are open for the measured targets.
   450 for the DAC alone at rate code 5, where the model measures about one
   in 1,800 for the DAC alone and about one in 150 for the whole converter
   chain (section 5.4).
+* make target-sts reports two failed runs, because two of 500 STS frames
+  at -15 dB per sample found no SFD and left no packet (section 6.2).
+* With one STS segment at -15 dB per sample, the STS check misses a first
+  path 6 dB below the strongest in about one frame in eight, and the
+  frame fails (section 6.2).
 * The full runs of the targets are not part of CI. Their short versions
   in dv/tests/targets.yaml apply the same limits to four frames each (the
   timestamp runs) or three frames each (the BER runs) and run in make
