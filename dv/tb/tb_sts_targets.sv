@@ -289,7 +289,12 @@ module tb_sts_targets;
         clocks++;
       end
       if (rx_done_b.size() == 0) begin
-        fail($sformatf("frame %0d: no packet from B", f));
+        logic [31:0] status, counts, events;
+        apb[1].read(REG_STATUS, status);
+        apb[1].read(REG_RX_COUNTS, counts);
+        apb[1].read(REG_IRQ_STATUS, events);
+        fail($sformatf("frame %0d: no packet from B (state %0d, RX counts %h, IRQ_STATUS %h)",
+                       f, status[2:0], counts, events));
         continue;
       end
       pkt       = rx_done_b.pop_front();
