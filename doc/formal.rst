@@ -53,9 +53,9 @@ the proved properties bound in as concurrent SVA (section 5). It fails when
 a proof ends in anything but PASS (a failed assertion, an induction that
 does not close, a time-out or a tool error) unless the proof is listed in
 dv/formal/known_issues.txt, and it fails when any SVA rerun fails. The
-time-out is 600 s for tx_fifo, tx_fifo_space, rx_buf and rx_abort, 400 s
-for each part of rx_buf_space and 300 s for the others. The parts of a
-split proof run three at a time (FORMAL_TASK_JOBS), and the proof passes
+time-out is 600 s for tx_fifo, tx_fifo_space, rx_buf, rx_abort and
+sts_gen, 400 s for each part of rx_buf_space and 300 s for the others. The
+parts of a split proof run three at a time (FORMAL_TASK_JOBS), and the proof passes
 only when every part passes. ``make formal-NAME`` runs one proof. Logs,
 traces and the status of each proof are written to build/formal. The proofs
 use the smtbmc engine with the yices or bitwuzla solver.
