@@ -184,8 +184,8 @@ Stage  Content
 =====  ===========================================================
 1      two chip indices and the lane valids, end of frame
 2      offset into the data section, pair index and SFD position
-3      chip sign and block-buffer address
-4      chip value (preamble, pilot or block output)
+3      chip sign and block-buffer address, STS chip or gap
+4      chip value (preamble, pilot, block output, STS chip or zero)
 5      signed chip on its lanes, idle lanes zero (DAC port)
 =====  ===========================================================
 
@@ -220,12 +220,13 @@ a_sts_no_blocks).
 ------------------
 
 The spreader keeps its two chip indices per clock and its five stages.
-In an STS frame, stage 2 sorts every chip after the SFD by its offset d
-from the SFD reference in chips. The chip lies in a gap when d mod 2,560
-is below 512, is an STS chip when it is not in a gap and d is below
-2,560 N_seg, and is sent as zero otherwise. Gap samples are zero on both
-rails with the lane valids high. STS chips take the preamble amplitude
-with the generator's sign, and no block buffer is read.
+In an STS frame, stage 3 sorts every chip after the SFD by its offset d
+from the SFD reference in chips, which stage 2 gives. The chip lies in a
+gap when d mod 2,560 is below 512, is an STS chip when it is not in a gap
+and d is below 2,560 N_seg, and is sent as zero otherwise. Gap samples
+are zero on both rails with the lane valids high. STS chips take the
+preamble amplitude with the generator's sign, and no block buffer is
+read.
 
 The generator shows its next two chips from registers, and stage 3 takes
 them in the same clock. A chip index that appears in two clocks is taken

@@ -218,12 +218,11 @@ module mub_tx
 
   assign launch_data = launch_r && !sts_r;
 
-  // Every launch clears the block state, so an STS frame started in the clock
-  // of a data frame's done does not inherit that frame's length
-
   assign buffer_free = (blk_cnt_r < 10'd2) || (read_data_a && (read_blk_a >= blk_cnt_r - 10'd1));
   assign go = build_run_r && !building_r && !build_final_r && !launch_r && buffer_free;
 
+  // Every launch clears the block state, or an STS frame started in the
+  // clock of a data frame's done would take that frame's length
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || abort_now) begin
       build_run_r   <= 1'b0;

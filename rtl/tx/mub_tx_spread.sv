@@ -280,7 +280,7 @@ module mub_tx_spread
     return neg ^ (pos[9] & pos[8]);
   endfunction
 
-  // STS frame: a chip of the data section is an STS chip or silent
+  // STS chips and gaps after the SFD
   logic s2_sts[2];
   logic s2_quiet[2];
 
