@@ -681,8 +681,8 @@ module tb_mub_tx;
     sts.v        = v;
   endtask
 
-  // The active bank and key change right after the start: the host advances
-  // V in the clock of the result, and the frame must not see any of it
+  // The host advances V in the clock after the start, and the bank may
+  // change after that too, so every setting is replaced to show a late read
   task automatic disturb_settings();
     cfg         = {$urandom, $urandom, $urandom, $urandom};
     cfg.sts_seg = 2'($urandom_range(2));
@@ -839,7 +839,7 @@ module tb_mub_tx;
         random_octets(other, 40);
         queue_packet(other);
         wait_stream_idle();
-        // The waiting packet is older, so it goes in this frame; the other waits
+        // The older waiting packet goes in this frame, and the other one waits
         set_cfg(3, 4, 16);
         pulse_cmd(1'b1, 1'b0, 1'b0, 1, at);
         expect_result(at, TXR_OK, waiting_len, "data frame ahead of the STS frame");
@@ -919,8 +919,8 @@ module tb_mub_tx;
     check(!stat.busy, "busy after a refused STS start");
     check(stat.pkt_ready, "refused STS start took the buffered packet");
 
-    // Accepted with a packet buffered; a second packet written and the first
-    // dropped during the frame, which frees its words at once
+    // Accepted with a packet buffered, then a second packet written and the
+    // first dropped during the frame, which frees its words at once
     start_sts(2, 17, 1, {4{$urandom}}, {4{$urandom}}, 1'b1, at);
     expect_result(at, TXR_OK, 0, "STS start, packet buffered");
     check(stat.busy, "no frame after an accepted STS start");
