@@ -149,7 +149,7 @@
   // is expected to cross the threshold.
   task automatic sts_check_packet(string label, mub_tb_rx_pkt pkt, bit expect_pass,
                                   logic [39:0] true_time, logic [31:0] ctr, int n_seg,
-                                  bit found = 1);
+                                  bit found = 1, logic [1:0] sts_errors = 2'b00);
     logic [31:0] rx_sts;
     logic [15:0] flags;
     longint      ts_error;
@@ -217,11 +217,12 @@
                      label, rx_sts, diff, pkt.quality(), flags[FLAG_STS_FAIL]));
     apb[1].read_expect(REG_RX_STS_CTR, ctr);
 
-    // every frame of these tests may use its counter
+    // ERROR.STS_LIMIT and STS_KEY only for a frame that may not use its counter
     apb[1].read(REG_ERROR, rx_sts);
-    if (rx_sts[ERROR_STS_KEY] || rx_sts[ERROR_STS_LIMIT])
-      fail($sformatf("%s: ERROR %h, the frame met STS_READY clear or a full counter", label,
-                     rx_sts));
+    if ({rx_sts[ERROR_STS_LIMIT], rx_sts[ERROR_STS_KEY]} !== sts_errors)
+      fail($sformatf("%s: ERROR %h, expected STS_LIMIT %b and STS_KEY %b", label, rx_sts,
+                     sts_errors[1], sts_errors[0]));
+    apb[1].write(REG_ERROR, 32'(1) << ERROR_STS_KEY | 32'(1) << ERROR_STS_LIMIT);
 
     // B's counter advances only on a pass
     if (expect_pass && !flags[FLAG_ABORTED]) mac[1].advance_sts_rx(n_seg);
@@ -236,14 +237,14 @@
 
   // One frame from A to B; B's packet checked against the expected outcome.
   task automatic sts_exchange(string label, mub_tb_tx_vec vec, sts_info_t info, bit expect_pass,
-                              bit found = 1);
+                              bit found = 1, logic [1:0] sts_errors = 2'b00);
     mub_tb_dac_frame frame;
     mub_tb_rx_pkt    pkt;
     logic [31:0]     ctr;
     int              starts_before;
     ctr           = mac[1].sts_active.rx_v[31:0];
     starts_before = rx_source.starts.size();
-    if (!mac[0].sts_ready() || !mac[1].sts_ready())
+    if (!mac[0].sts_ready() || (!mac[1].sts_ready() && !sts_errors[0]))
       fail($sformatf("test sequence: %s sent with STS_READY clear on A or B", label));
     sts_send(vec, info, frame);
     sts_wait_packet(label, 20000, pkt);
@@ -252,7 +253,7 @@
       fail($sformatf("%s: %0d frame starts relayed", label,
                      rx_source.starts.size() - starts_before));
     sts_check_packet(label, pkt, expect_pass, sts_true_time(rx_source.starts[$], vec.sfd_offset),
-                     ctr, info.n_seg, found);
+                     ctr, info.n_seg, found, sts_errors);
     mac[0].check_sts_state(label);
   endtask
 
@@ -313,7 +314,7 @@
   task automatic test_sts_mismatch();
     logic [127:0] v;
     sts_load_vecs();
-    if (sts_vecs.size() < 6) fail("mismatch test needs six consecutive frames");
+    if (sts_vecs.size() < 8) fail("mismatch test needs eight consecutive frames");
     sts_listen(~sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     sts_exchange("wrong key", sts_vecs[0], sts_infos[0], 1'b0, 1'b0);
@@ -337,17 +338,31 @@
     sts_exchange("other sender identifier", sts_vecs[3], sts_infos[3], 1'b0, 1'b0);
     cover_hit("sts_mismatch");
 
+    // a receive counter with no room for the frame, then a key load without
+    // the counters: both fail at once, whatever the frame carries
+    mac[1].write_sts_rx_v({sts_infos[4].v[127:32],
+                           32'hFFFF_FFFF - 32'(16 * sts_infos[4].n_seg) + 32'd1});
+    mac[1].commit();
+    sts_exchange("receive counter past the limit", sts_vecs[4], sts_infos[4], 1'b0, 1'b0, 2'b10);
+    cover_hit("sts_fail_rx_limit");
+    mac[1].write_sts_key(sts_infos[0].key);
+    mac[1].commit();
+    mac[1].check_sts_state("after a key load alone");
+    sts_exchange("receiver not ready", sts_vecs[5], sts_infos[5], 1'b0, 1'b0, 2'b01);
+    cover_hit("sts_fail_rx_not_ready");
+    mac[1].write_sts_tx_v(128'(rng.next()));
+
     // matching frame under a quality limit no path reaches, then a pass
     sts_min_qual = 255;
     apb[1].write(REG_STS_CTRL, STS_CTRL_RESET | 32'hFF << STS_MIN_QUAL_LSB);
-    mac[1].write_sts_rx_v(sts_infos[4].v);
+    mac[1].write_sts_rx_v(sts_infos[6].v);
     mac[1].commit();
-    sts_exchange("quality under STS_MIN_QUAL", sts_vecs[4], sts_infos[4], 1'b0);
+    sts_exchange("quality under STS_MIN_QUAL", sts_vecs[6], sts_infos[6], 1'b0);
     sts_min_qual = 32;
     apb[1].write(REG_STS_CTRL, STS_CTRL_RESET);
-    mac[1].write_sts_rx_v(sts_infos[5].v);
+    mac[1].write_sts_rx_v(sts_infos[7].v);
     mac[1].commit();
-    sts_exchange("resynchronised", sts_vecs[5], sts_infos[5], 1'b1);
+    sts_exchange("resynchronised", sts_vecs[7], sts_infos[7], 1'b1);
   endtask
 
   // Commits with and without counter writes, a key load without counters,
