@@ -314,7 +314,10 @@
   task automatic test_sts_mismatch();
     logic [127:0] v;
     sts_load_vecs();
-    if (sts_vecs.size() < 8) fail("mismatch test needs eight consecutive frames");
+    if (sts_vecs.size() < 8) begin
+      fail("mismatch test needs eight consecutive frames");
+      return;
+    end
     sts_listen(~sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     sts_exchange("wrong key", sts_vecs[0], sts_infos[0], 1'b0, 1'b0);
@@ -371,7 +374,10 @@
     mub_tb_tx_vec vec;
     logic [31:0]  errors;
     sts_load_vecs();
-    if (sts_vecs.size() < 3) fail("commit test needs two consecutive frames and a new session");
+    if (sts_vecs.size() < 3) begin
+      fail("commit test needs two consecutive frames and a new session");
+      return;
+    end
     sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 1);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     sts_exchange("first frame", sts_vecs[0], sts_infos[0], 1'b1);
@@ -440,8 +446,10 @@
     logic [31:0]     status;
     int              sts_start;
     sts_load_vecs();
-    if (sts_vecs.size() < 4 || data_vecs.size() != 1)
+    if (sts_vecs.size() < 4 || data_vecs.size() != 1) begin
       fail("abort test needs four consecutive frames and a data frame");
+      return;
+    end
     sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0, 1'b1);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     sts_start = sts_vecs[0].sfd_offset + 1024;
@@ -536,8 +544,10 @@
     logic [31:0]     ctr;
     logic [39:0]     truth;
     sts_load_vecs();
-    if (sts_vecs.size() != 1 || data_vecs.size() != 1)
+    if (sts_vecs.size() != 1 || data_vecs.size() != 1) begin
       fail("STS-then-data test needs an STS vector and a data vector");
+      return;
+    end
     data = data_vecs[0];
     sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
@@ -608,8 +618,11 @@
     logic [31:0]  ctr;
     int           lead;
     sts_load_vecs();
-    if (sts_vecs.size() != 2 || sts_infos[0].advance == 0 || sts_infos[1].v !== sts_infos[0].v)
+    if (sts_vecs.size() != 2 || sts_infos[0].advance == 0
+        || sts_infos[1].v !== sts_infos[0].v) begin
       fail("attack test needs an attack vector and the clean frame of the same counter");
+      return;
+    end
 
     // The copy is as strong as the frame, so B may track either. A lead of
     // 7 samples at most keeps the real path inside the STS lags (to +7) when
