@@ -338,11 +338,13 @@ top_sts_link_low_snr         The same with two segments at -5 dB, the first  Sec
 top_sts_back_to_back         Frames started at once after each other with    Design review, S3                sts_back_to_back,
                              no commit between, every one on the next                                         sts_pass_seg_2
                              blocks of both counters
-top_sts_mismatch             A wrong key, B a frame behind and ahead,        Design review, S3                sts_mismatch, sts_fail,
-                             another sender identifier and an unreachable                                     sts_fail_no_path,
-                             STS_MIN_QUAL each fail and leave B's counter,                                    sts_fail_quality,
-                             then a resynchronised frame passes                                               sts_rx_ctr_kept_on_fail,
-                                                                                                              sts_pass_seg_1
+top_sts_mismatch             A wrong key, B a frame behind and ahead,        Design review, S3 and S13        sts_mismatch, sts_fail,
+                             another sender identifier, an unreachable                                        sts_fail_no_path,
+                             STS_MIN_QUAL, a receive counter past the limit                                   sts_fail_quality,
+                             (ERROR.STS_LIMIT) and a receiver without its                                     sts_fail_rx_limit,
+                             counter loads (ERROR.STS_KEY) each fail with                                     sts_fail_rx_not_ready,
+                             B's counter kept, then a resynchronised frame                                    sts_rx_ctr_kept_on_fail,
+                             passes                                                                           sts_pass_seg_1
 top_sts_commit               Commits without and with counter writes, a key  Design review, S12 and S13       sts_commit_keeps_counter,
                              load alone clearing STS_READY and refusing a                                     sts_commit_loads_counter,
                              start, and a counter without room for the                                        sts_refused_not_ready,
