@@ -338,7 +338,7 @@ top_sts_link_low_snr         The same with two segments at -5 dB, the first  Sec
 top_sts_back_to_back         Frames started at once after each other with    Design review, S3                sts_back_to_back,
                              no commit between, every one on the next                                         sts_pass_seg_2
                              blocks of both counters
-top_sts_mismatch             A wrong key, B a frame behind and ahead,        Design review, S3 and S13        sts_mismatch, sts_fail,
+top_sts_mismatch             A wrong key, B a frame behind and ahead,        Design review, S3, S12 and S13   sts_mismatch, sts_fail,
                              another sender identifier, an unreachable                                        sts_fail_no_path,
                              STS_MIN_QUAL, a receive counter past the limit                                   sts_fail_quality,
                              (ERROR.STS_LIMIT) and a receiver without its                                     sts_fail_rx_limit,
