@@ -13,6 +13,8 @@ module formal_rx_abort
     input mub_est_s    est,
     input mub_ts_s     ts,
     input mub_sym_s    sym,
+    input logic [31:0] sts_ctr,
+    input mub_sts_res_s sts_res,
     input logic        tready
 );
 
@@ -36,6 +38,10 @@ module formal_rx_abort
   logic        [ 3:0] tkeep;
   logic               tlast;
   logic               tuser;
+  // The STS fields of a packet play no part in the abort
+  /* verilator lint_off UNUSEDSIGNAL */
+  mub_rx_sts_s        rx_sts;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mub_rx dut (
       .i_clk      (i_clk),
@@ -46,8 +52,11 @@ module formal_rx_abort
       .i_est      (est),
       .i_ts       (ts),
       .i_sym      (sym),
+      .i_sts_ctr  (sts_ctr),
+      .i_sts_res  (sts_res),
       .o_rxhdr    (rxhdr),
       .o_evt      (evt),
+      .o_sts      (rx_sts),
       .o_rx_tvalid(tvalid),
       .i_rx_tready(tready),
       .o_rx_tdata (tdata),

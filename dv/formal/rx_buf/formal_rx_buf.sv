@@ -33,6 +33,7 @@ module formal_rx_buf
   logic        cut;
   logic        frame_done;
   logic [ 7:0] done_gen;
+  trailer_s    done_tr;
   logic        tvalid;
   logic [31:0] tdata;
   logic [ 3:0] tkeep;
@@ -54,6 +55,7 @@ module formal_rx_buf
       .o_cut        (cut),
       .o_frame_done (frame_done),
       .o_done_gen   (done_gen),
+      .o_done_tr    (done_tr),
       .o_rx_tvalid  (tvalid),
       .i_rx_tready  (tready),
       .o_rx_tdata   (tdata),
