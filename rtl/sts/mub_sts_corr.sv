@@ -14,7 +14,7 @@ module mub_sts_corr
     input logic [SIDX_W-1:0] i_sfd_idx,
     input logic [       1:0] i_seg,
 
-    // Only the samples are read; the index serves the start and the last beat
+    // Samples and their index
     input mub_smp_s i_smp,
 
     // Chips from the generator, the next one in bit 0
