@@ -2034,7 +2034,7 @@ module tb_host;
             2: begin
               to_clock(cyc + 1);
               sts_res.valid = 1'b1;
-              sts_res.fail  = $urandom_range(0, 2) == 0;
+              sts_res.fail  = ($urandom_range(0, 2) == 0) || !sts_rx.ok;
               @(negedge clk);
               sts_res = '0;
             end
