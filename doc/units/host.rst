@@ -108,7 +108,11 @@ copied when the drop is decided.
 
 The assertion a_sts_no_drop checks that no drop is given in STS mode,
 a_sts_refused that an STS start without ok is not answered with TXR_OK, and
-a_sts_result_alone that no check result comes with an acquisition.
+a_sts_result_alone that no check result comes with an acquisition. The
+proof host_sts of the formal verification description checks
+mub_host_bank against a model of the flags, loads, advances and
+STS_READY, and its properties also run as concurrent assertions in the
+test sva_host_sts.
 
 5 Tests
 =======
