@@ -961,6 +961,7 @@ module tb_top;
       "sts_then_data":     test_sts_then_data();
       "sts_attack":        test_sts_attack();
       "sts_regs":          test_sts_regs();
+      "sts_fp_window":     test_sts_fp_window();
       default:             fail($sformatf("unknown test '%s'", test_name));
     endcase
 

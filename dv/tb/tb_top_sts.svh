@@ -612,15 +612,18 @@
   // An early copy of the preamble and SFD alone, ahead of the real frame,
   // moves the preamble's first path but not the STS path, so the frame must
   // fail with STS_DIFF near the copy's lead. The same frame without the
-  // copy then passes on the unchanged counter. Vectors: attack, clean.
+  // copy then passes on the unchanged counter. Last, a copy twice as strong
+  // and more than 7 samples ahead, which B tracks, puts the real path beyond
+  // the STS lags, and that frame must fail too. Vectors: attack, clean,
+  // strong attack on the next counter.
   task automatic test_sts_attack();
     mub_tb_rx_pkt pkt;
     logic [31:0]  ctr;
     int           lead;
     sts_load_vecs();
-    if (sts_vecs.size() != 2 || sts_infos[0].advance == 0
-        || sts_infos[1].v !== sts_infos[0].v) begin
-      fail("attack test needs an attack vector and the clean frame of the same counter");
+    if (sts_vecs.size() != 3 || sts_infos[0].advance == 0 || sts_infos[1].v !== sts_infos[0].v
+        || sts_infos[2].advance <= 7 || sts_infos[2].v !== sts_infos[1].next_v) begin
+      fail("attack test needs two attack vectors and a clean frame, as listed above");
       return;
     end
 
@@ -665,6 +668,54 @@
       sts_check_packet("clean frame", pkt, 1'b1,
                        sts_true_time(rx_source.starts[$], sts_vecs[1].sfd_offset), ctr,
                        sts_infos[1].n_seg);
+
+    // the strong copy: no STS path in the lags, or one far from the copy
+    ctr = mac[1].sts_active.rx_v[31:0];
+    rx_wait_listen("after the clean frame");
+    rx_source.pause(200);
+    rx_source.play(sts_vecs[2], 1.0);
+    while (!rx_source.idle()) @(posedge dev_a.clk);
+    sts_wait_packet("frame behind a strong early copy", 20000, pkt);
+    if (pkt != null) begin
+      longint ts_error;
+      sts_check_packet("frame behind a strong early copy", pkt, 1'b0, '0, ctr,
+                       sts_infos[2].n_seg);
+      ts_error = time_diff(pkt.timestamp(), sts_true_time(rx_source.starts[$],
+                                                          sts_vecs[2].sfd_offset));
+      if (ts_error > 32 || ts_error < -32)
+        fail($sformatf("frame behind a strong early copy: RX timestamp %0d units off the copy",
+                       ts_error));
+      if (pkt.flags()[FLAG_STS_FAIL]) cover_hit("sts_attack_strong_copy");
+    end
+  endtask
+
+  // A first path 60 samples ahead of a path 6 dB stronger, inside the
+  // preamble's first-path window of 64 but beyond the STS lags, gives a
+  // frame that must fail on FP_OFFSET (interface specification, 5.11.3).
+  task automatic test_sts_fp_window();
+    mub_tb_dac_frame frame;
+    mub_tb_rx_pkt    pkt;
+    logic [31:0]     ctr;
+    real             first;
+    sts_load_vecs();
+    sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
+    sts_sender(sts_infos[0], sts_vecs[0].n_rep);
+    apb[1].write(REG_FP_CTRL, 32'h0000_4040);
+    first = channel[1].tap_delay[0];
+    channel[1].clear_taps();
+    channel[1].add_tap(first, 0.5, 2.0 * PI * rng.uniform());
+    channel[1].add_tap(first + 60.0 * SAMPLE_PERIOD_NS, 1.0, 2.0 * PI * rng.uniform());
+    channel[1].normalise();
+
+    ctr = mac[1].sts_active.rx_v[31:0];
+    sts_send(sts_vecs[0], sts_infos[0], frame);
+    sts_wait_packet("first path beyond the STS lags", 20000, pkt);
+    if (pkt == null) return;
+    sts_check_packet("first path beyond the STS lags", pkt, 1'b0, '0, ctr, sts_infos[0].n_seg);
+    if (pkt.fp_offset() <= 3584)
+      fail($sformatf("first path beyond the STS lags: FP_OFFSET %0d, no first path reported",
+                     pkt.fp_offset()));
+    else if (pkt.flags()[FLAG_STS_FAIL]) cover_hit("sts_fail_fp_offset");
   endtask
 
   // Reset values, STS_SEG 3 refused, STS_READY and a start refused without it.
