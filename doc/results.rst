@@ -641,8 +641,9 @@ With one segment on the first-path profile (section 3.2) at -15 dB, 12 of
 99 frames failed with STS_DIFF from 620 to 656. In these frames the STS
 check did not take the first path and found the strongest path 10 ns
 later. At one segment and -15 dB the first path's lag power lies near the
-threshold of 16 times E (STS unit description, section 5.4), and with four
-segments, 6 dB more, no frame of that profile failed.
+threshold of 16 times E (STS unit description, section 5.1, with the bound
+of section 5.4), and with four segments, 6 dB more, no frame of that
+profile failed.
 
 Two frames at -15 dB left no packet, one of the first-path profile with one
 segment (seed 3204) and one attack frame (seed 3503). In both, B acquired
