@@ -112,24 +112,39 @@
   endtask
 
   // A sends with the vector's counter, relayed to B through the channel
-  task automatic sts_sender(sts_info_t info, int n_rep);
+  task automatic sts_sender(sts_info_t info, int n_rep, int antenna = 0);
     rx_take_channel();
     rx_source.relay_on = 1'b1;
-    sts_session(0, info.key, info.v, 128'(rng.next()), info.code, n_rep);
+    sts_session(0, info.key, info.v, 128'(rng.next()), info.code, n_rep, antenna);
   endtask
 
   // ===========================================================================
   // Transmit
   // ===========================================================================
   // An STS frame takes no packet, and A's TX counter advances at the start.
-  task automatic sts_send(mub_tb_tx_vec vec, sts_info_t info, output mub_tb_dac_frame frame);
+  // With delayed set the frame starts at a programmed time instead.
+  task automatic sts_send(mub_tb_tx_vec vec, sts_info_t info, output mub_tb_dac_frame frame,
+                          input bit delayed = 0);
+    logic [39:0] when;
     if (mac[0].sts_active.tx_v !== info.v)
       fail($sformatf("test sequence: A's TX_V %h, vector %s made with %h",
                      mac[0].sts_active.tx_v, vec.dir, info.v));
-    mac[0].tx_start(0);
+    if (delayed) begin
+      when      = time_for_lane(0, 1500, vec.lane, vec.sfd_offset);
+      when[5:0] = 6'(rng.next());
+      mac[0].tx_start_at(when, 0);
+    end else begin
+      mac[0].tx_start(0);
+    end
     mac[0].advance_sts_tx(info.n_seg);
-    mon[0].wait_frame(frame_clocks(vec), frame);
+    mon[0].wait_frame(frame_clocks(vec) + (delayed ? 3000 : 0), frame);
     if (compare_dac("A", frame, vec)) cover_hit($sformatf("sts_tx_seg_%0d", info.code));
+    if (delayed && frame != null) begin
+      if (frame.sample_time(vec.sfd_offset) !== {when[39:6], 6'd0})
+        fail($sformatf("delayed STS frame: SFD reference at the DAC at %h, programmed %h",
+                       frame.sample_time(vec.sfd_offset), when));
+      else cover_hit("sts_tx_delayed");
+    end
     mac[0].check_tx_status(frame, vec.sfd_offset);
   endtask
 
@@ -237,7 +252,7 @@
 
   // One frame from A to B; B's packet checked against the expected outcome.
   task automatic sts_exchange(string label, mub_tb_tx_vec vec, sts_info_t info, bit expect_pass,
-                              bit found = 1, logic [1:0] sts_errors = 2'b00);
+                              bit found = 1, logic [1:0] sts_errors = 2'b00, bit delayed = 0);
     mub_tb_dac_frame frame;
     mub_tb_rx_pkt    pkt;
     logic [31:0]     ctr;
@@ -246,7 +261,7 @@
     starts_before = rx_source.starts.size();
     if (!mac[0].sts_ready() || (!mac[1].sts_ready() && !sts_errors[0]))
       fail($sformatf("test sequence: %s sent with STS_READY clear on A or B", label));
-    sts_send(vec, info, frame);
+    sts_send(vec, info, frame, delayed);
     sts_wait_packet(label, 20000, pkt);
     if (pkt == null) return;
     if (rx_source.starts.size() != starts_before + 1)
@@ -261,15 +276,17 @@
   // Tests
   // ===========================================================================
   // Frames of one session from A to B, matching key and counter, each sent
-  // when the previous packet is in. +sts_antenna selects B's port.
+  // when the previous packet is in, the last one at a programmed time.
+  // +sts_antenna selects the port of both devices.
   task automatic test_sts_link();
     int antenna;
     sts_load_vecs();
     if (!$value$plusargs("sts_antenna=%d", antenna)) antenna = 0;
     sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, antenna);
-    sts_sender(sts_infos[0], sts_vecs[0].n_rep);
+    sts_sender(sts_infos[0], sts_vecs[0].n_rep, antenna);
     foreach (sts_vecs[i]) begin
-      sts_exchange($sformatf("STS frame %0d", i), sts_vecs[i], sts_infos[i], 1'b1);
+      sts_exchange($sformatf("STS frame %0d", i), sts_vecs[i], sts_infos[i], 1'b1, 1'b1, 2'b00,
+                   i + 1 == sts_vecs.size());
       cover_hit($sformatf("sts_rx_antenna_%0d", antenna));
     end
   endtask
