@@ -250,7 +250,7 @@
     if (pkt == null) fail($sformatf("%s: no packet from B", label));
   endtask
 
-  // One frame from A to B; B's packet checked against the expected outcome.
+  // One frame from A to B, and B's packet against the expected outcome
   task automatic sts_exchange(string label, mub_tb_tx_vec vec, sts_info_t info, bit expect_pass,
                               bit found = 1, logic [1:0] sts_errors = 2'b00, bit delayed = 0);
     mub_tb_dac_frame frame;

@@ -93,7 +93,7 @@ def round_keys(key):
 # ------------------------------------------------------------------------------
 # Cipher, many blocks at once
 # ------------------------------------------------------------------------------
-# State byte r + 4 c is row r, column c; row r moves left by r columns.
+# State byte r + 4 c holds row r of column c, and row r moves left by r columns.
 SHIFT_ROWS = np.array([(r + 4 * ((c + r) % 4)) for c in range(4) for r in range(4)])
 
 

@@ -41,7 +41,7 @@ def test_score_counts(tmp_path, capsys):
     assert sts_targets.score(tmp_path, 4) == 0
     out = capsys.readouterr().out
     line = next(l for l in out.splitlines() if l.startswith("single_m15_n1 "))
-    # diffs -1, 0, 1, 2: mean 0.5, RMS sqrt(1.5), p95 2; no STS time beyond a sample
+    # STS_DIFF -1 to 2 gives a mean of 0.5, an RMS of sqrt(1.5) and a p95 of 2
     assert line.split() == ["single_m15_n1", "4", "0", "0.000", "4", "0.5", "1.2", "2", "0",
                             "0"]
 
