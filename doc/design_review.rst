@@ -414,9 +414,9 @@ says so.
      - The lags are -56 to +7 with no noise lags. A frame whose preamble
        first path lies more than 56 samples ahead fails, and FP_WINDOW
        should be at most 56 bins for STS frames.
-     - sts_rx_far_path (FP_OFFSET one unit past the lag window). A
-       top-level test with a first path more than 32 samples ahead is not
-       yet written.
+     - sts_rx_far_path (FP_OFFSET one unit past the lag window),
+       top_sts_fp_window (a first path 60 samples ahead with FP_WINDOW
+       64)
    * - S9
      - An abort in segment 2 left the back end waiting for an STS result
        that never came, so the output stalled, or a late result passed to
@@ -440,7 +440,9 @@ says so.
        (interface specification, section 5.11.5).
      - host_sts (a replacing request keeps the load, an abort in the
        start clock meets a commit application, and a write, a read and a
-       request in the clock of an advance)
+       request in the clock of an advance), and the proof host_sts of
+       make formal (written flags, loads and advances, bounded at depth
+       6)
    * - S11
      - STS_SEG code 3 was let into the bank and treated differently by
        transmit and receive, against the rule that the banks hold no
