@@ -962,6 +962,7 @@ module tb_top;
       "sts_attack":        test_sts_attack();
       "sts_regs":          test_sts_regs();
       "sts_fp_window":     test_sts_fp_window();
+      "sts_reset":         test_sts_reset();
       default:             fail($sformatf("unknown test '%s'", test_name));
     endcase
 

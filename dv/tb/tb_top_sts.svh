@@ -735,6 +735,76 @@
     else if (pkt.flags()[FLAG_STS_FAIL]) cover_hit("sts_fail_fp_offset");
   endtask
 
+  // Reset of B inside the STS, then of A inside the STS. A reset returns the
+  // key, both counters, STS_READY, RX_STS and STS_CTRL to their reset values.
+  // Each device then takes the session again, on A's counter after its last
+  // accepted start, and the next frame passes. Vectors: consecutive frames.
+  task automatic test_sts_reset();
+    mub_tb_dac_frame frame;
+    mub_tb_rx_pkt    pkt;
+    logic [31:0]     status;
+    logic [31:0]     ctr;
+    int              sts_start;
+    sts_load_vecs();
+    if (sts_vecs.size() < 4) begin
+      fail("reset test needs four consecutive frames");
+      return;
+    end
+    sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
+    sts_sender(sts_infos[0], sts_vecs[0].n_rep);
+    sts_start = sts_vecs[0].sfd_offset + 1024;
+
+    // B is reset inside the STS and leaves no packet
+    mac[0].tx_start(0);
+    mac[0].advance_sts_tx(sts_infos[0].n_seg);
+    while (mon[0].current == null || mon[0].current.re.size() < sts_start + rng.range(0, 2047))
+      @(posedge dev_a.clk);
+    apb[1].read(REG_STATUS, status);
+    if (status[2:0] != STATE_RX_FRAME)
+      fail($sformatf("B in state %0d inside the STS, not receiving", status[2:0]));
+    reset_device(1, rng.range(2, 20));
+    rx_map.capture();
+    mac[1].check_sts_state("after B's reset");
+    apb[1].read_expect(REG_RX_STS, 32'h0);
+    apb[1].read_expect(REG_RX_STS_CTR, 32'h0);
+    apb[1].read_expect(REG_STS_CTRL, STS_CTRL_RESET);
+    mon[0].wait_frame(frame_clocks(sts_vecs[0]), frame);
+    void'(compare_dac("A", frame, sts_vecs[0]));
+    mac[0].check_tx_status(frame, sts_vecs[0].sfd_offset);
+    wait_rx_packet(5000, pkt);
+    if (pkt != null) fail("B delivered a packet for an STS frame cut by its reset");
+    else cover_hit("sts_reset_rx");
+    sts_listen(sts_infos[1].key, sts_infos[1].v, sts_infos[1].code, sts_vecs[1].n_rep, 0);
+    sts_exchange("frame after B's reset", sts_vecs[1], sts_infos[1], 1'b1);
+
+    // A is reset inside the STS. The chips sent before it may or may not
+    // pass B's check, so only the packet's consistency is required.
+    ctr = mac[1].sts_active.rx_v[31:0];
+    mac[0].tx_start(0);
+    while (mon[0].current == null || mon[0].current.re.size() < sts_start + rng.range(0, 2047))
+      @(posedge dev_a.clk);
+    reset_device(0, rng.range(2, 20));
+    repeat (4) @(posedge dev_a.clk);
+    mon[0].frames.delete();
+    mac[0].check_sts_state("after A's reset");
+    apb[0].read_expect(REG_STS_CTRL, STS_CTRL_RESET);
+    sts_wait_packet("frame cut by A's reset", 20000, pkt);
+    if (pkt != null)
+      sts_check_packet("frame cut by A's reset", pkt, !pkt.flags()[FLAG_STS_FAIL],
+                       sts_true_time(rx_source.starts[$], sts_vecs[2].sfd_offset), ctr,
+                       sts_infos[2].n_seg);
+    cover_hit("sts_reset_tx");
+
+    // both back on the counter after A's last accepted start
+    sts_session(0, sts_infos[3].key, sts_infos[3].v, 128'(rng.next()), sts_infos[3].code,
+                sts_vecs[3].n_rep);
+    if (mac[1].sts_active.rx_v !== sts_infos[3].v) begin
+      mac[1].write_sts_rx_v(sts_infos[3].v);
+      mac[1].commit();
+    end
+    sts_exchange("frame after A's reset", sts_vecs[3], sts_infos[3], 1'b1);
+  endtask
+
   // Reset values, STS_SEG 3 refused, STS_READY and a start refused without it.
   task automatic test_sts_regs();
     logic [31:0] data;
