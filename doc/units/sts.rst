@@ -59,7 +59,7 @@ one block per 85.3 clocks, against one block per 10 clocks from the core.
 From 16 clocks after i_start (LEAD_CLOCKS) the generator offers two chips
 in every clock until fewer than two chips of the frame remain, for any
 pattern of takes. A start or i_stop in any clock flushes the buffer and
-the core and begins the new frame cleanly. i_sts.ok is not used by the
+the core, so a start there begins its frame cleanly. i_sts.ok is not used by the
 generator, because the transmit start and the receive check act on it.
 
 4 Correlator
