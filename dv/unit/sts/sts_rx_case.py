@@ -8,9 +8,12 @@ The folder given with --vec holds samples.txt, frame.txt, corr.txt and
 result.txt. This script draws the frame's settings from the seed (index
 shift, lane phase, drift, antenna delay, the RX timestamp and the pass rule),
 runs the model's receiver on the recorded samples with the chips the
-receiver will use, and writes case.txt (key=value, decimal) and expect.txt
-(one line per lag: re and im of A[t]); key and v are 32 hex digits. With --wrong-key the receiver's key
-differs from the sender's in one bit.
+receiver will use, and writes case.txt (key=value, decimal, with key and v
+as 32 hex digits) and expect.txt (one line per lag: re and im of A[t]).
+With --wrong-key the receiver's key differs from the sender's in one bit.
+With --null-pairs samples.txt is rewritten so that the two samples of every
+chip cancel at lag zero (+40 c, -40 c), which leaves the energy at zero
+while the neighbouring lags hold the sequence.
 """
 
 import argparse
@@ -22,12 +25,13 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from mub_model import sts  # noqa: E402
-from mub_model.rx_float import (TIME_MOD, sts_check, sts_correlate,  # noqa: E402
-                                sts_first_path, sts_time)
+from mub_model.rx_float import (TIME_MOD, sts_check, sts_chip_indices,  # noqa: E402
+                                sts_correlate, sts_first_path, sts_time)
 
 INDEX_MOD = 1 << 34
 DRIFT_LIMIT = (1 << 23) - 1
 FP_LIMIT = 3584
+NULL_PAIR_LEVEL = 40
 
 
 def read_pairs(path):
@@ -57,6 +61,7 @@ def parse_arguments(argv):
     parser.add_argument("--fp-offset", type=int, help="preamble first-path offset")
     parser.add_argument("--not-ok", action="store_true", help="counter value not usable")
     parser.add_argument("--wrong-key", action="store_true")
+    parser.add_argument("--null-pairs", action="store_true")
     return parser.parse_args(argv)
 
 
@@ -76,6 +81,13 @@ def main(argv=None):
 
     rx_key = key ^ (1 << int(rng.integers(0, 128))) if args.wrong_key else key
     chips = sts.chips(rx_key, v, n_seg)
+    if args.null_pairs:
+        starts = sts_chip_indices(sfd_model, n_seg, len(chips) // n_seg)
+        samples = np.zeros(len(samples), dtype=np.complex128)
+        samples[starts] = NULL_PAIR_LEVEL * chips
+        samples[starts + 1] = -NULL_PAIR_LEVEL * chips
+        (args.vec / "samples.txt").write_text("".join(
+            f"{int(s.real)} {int(s.imag)}\n" for s in samples))
     correlation, energy = sts_correlate(samples, sfd_model, chips, n_seg)
     result = sts_first_path(correlation, energy, thresh, floor)
 
