@@ -372,11 +372,19 @@
     cover_hit("sts_fail_rx_not_ready");
     mac[1].write_sts_tx_v(128'(rng.next()));
 
-    // matching frame under a quality limit no path reaches, then a pass
-    sts_min_qual = 255;
-    apb[1].write(REG_STS_CTRL, STS_CTRL_RESET | 32'hFF << STS_MIN_QUAL_LSB);
+    // A matching frame under a quality limit that no path reaches, written
+    // while the frame's preamble is on air: STS_CTRL is read when the search
+    // starts, after the last STS sample. Then a pass.
     mac[1].write_sts_rx_v(sts_infos[6].v);
     mac[1].commit();
+    sts_min_qual = 255;
+    fork
+      begin
+        while (mon[0].current == null || mon[0].current.re.size() < 4096) @(posedge dev_a.clk);
+        apb[1].write(REG_STS_CTRL, STS_CTRL_RESET | 32'hFF << STS_MIN_QUAL_LSB);
+        cover_hit("sts_ctrl_in_frame");
+      end
+    join_none
     sts_exchange("quality under STS_MIN_QUAL", sts_vecs[6], sts_infos[6], 1'b0);
     sts_min_qual = 32;
     apb[1].write(REG_STS_CTRL, STS_CTRL_RESET);
