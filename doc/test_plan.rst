@@ -340,10 +340,11 @@ top_sts_back_to_back         Frames started at once after each other with    Des
                              blocks of both counters
 top_sts_mismatch             A wrong key, B a frame behind and ahead,        Design review, S3, S12 and S13   sts_mismatch, sts_fail,
                              another sender identifier, an unreachable                                        sts_fail_no_path,
-                             STS_MIN_QUAL, a receive counter past the limit                                   sts_fail_quality,
-                             (ERROR.STS_LIMIT) and a receiver without its                                     sts_fail_rx_limit,
-                             counter loads (ERROR.STS_KEY) each fail with                                     sts_fail_rx_not_ready,
-                             B's counter kept, then a resynchronised frame                                    sts_rx_ctr_kept_on_fail,
+                             STS_MIN_QUAL written while the preamble is on                                    sts_fail_quality,
+                             air, a receive counter past the limit                                            sts_fail_rx_limit,
+                             (ERROR.STS_LIMIT) and a receiver without its                                     sts_fail_rx_not_ready,
+                             counter loads (ERROR.STS_KEY) each fail with                                     sts_rx_ctr_kept_on_fail,
+                             B's counter kept, then a resynchronised frame                                    sts_ctrl_in_frame,
                              passes                                                                           sts_pass_seg_1
 top_sts_commit               Commits without and with counter writes, a key  Design review, S12 and S13       sts_commit_keeps_counter,
                              load alone clearing STS_READY and refusing a                                     sts_commit_loads_counter,
