@@ -332,6 +332,7 @@ sts_rx_far_path         FP_OFFSET of 3,585, one unit past the lag window
 sts_rx_tol_over         STS_DIFF of 33 against an STS_TOL of 32
 sts_rx_tol_edge         STS_DIFF of -32 against an STS_TOL of 32, which passes
 sts_rx_saturate         STS_DIFF limited to +2,047
+sts_rx_saturate_neg     STS_DIFF limited to -2,047
 sts_rx_min_qual         the quality under an STS_MIN_QUAL of 200
 sts_rx_late_ts          ts after the correlation, so the result waits for it
 sts_rx_live_ctrl        STS_CTRL written after the last needed sample, which the
@@ -342,10 +343,17 @@ sts_rx_abort_readout    an abort 0 to 120 clocks into the read-out, with no
                         result, then the same frame in full
 sts_rx_stray            an SFD with no frame start after reset, which starts
                         no check, then a frame
+sts_rx_null_energy      the two samples of every chip cancel at lag zero, so E is
+                        zero, E' is 1 and the quality is limited to 255
 sts_rx_randinit         sts_rx_seg1 from a random two-state start of mub_sts
 ======================  ========================================================
 
-All 23 runs passed at 0be82a2 in ``make test-sim TESTS=unit_sts``. The
+All 25 runs passed at 8fcb781 in ``make test-sim TESTS=unit_sts``. In
+the coverage build of make coverage, run through its script
+(dv/coverage/run_coverage.py) with the list unit_sts alone and the first
+seed of each entry, mub_sts, mub_sts_corr and mub_sts_fp reached 100 % of
+their lines and branches at 8fcb781, with the read-out's unreachable
+default left out. The
 recorded frames hold one path and no sampling drift, so tl.drift reaches
 only the arithmetic of drift_corr here. Multipath, a real clock offset,
 the early copy of an attack and the rate of early first paths are left to
