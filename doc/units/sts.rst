@@ -323,6 +323,10 @@ sts_rx_seg1             one segment at 0 dB per sample
 sts_rx_seg2             two segments at -10 dB per sample
 sts_rx_seg4             four segments at -15 dB per sample
 sts_rx_clean            one segment without noise, path between two samples
+sts_rx_multipath        a first path 6 dB below and 9.98 samples ahead of the
+                        tracked one, two segments at -10 dB per sample
+sts_rx_multipath_seg4   the same profile with four segments at -15 dB per sample
+sts_rx_far_early        a first path 6 dB below and 40 samples ahead
 sts_rx_wrap             the sample index wraps at 2^34 inside the STS
 sts_rx_wrong_key        the receiver's key one bit off, so no lag passes, with
                         STS_FAIL and zero fields
@@ -348,16 +352,18 @@ sts_rx_null_energy      the two samples of every chip cancel at lag zero, so E i
 sts_rx_randinit         sts_rx_seg1 from a random two-state start of mub_sts
 ======================  ========================================================
 
-All 25 runs passed at 8fcb781 in ``make test-sim TESTS=unit_sts``. In
+All 28 runs passed in ``make test-sim TESTS=unit_sts`` at the commit that
+added the last three. In
 the coverage build of make coverage, run through its script
 (dv/coverage/run_coverage.py) with the list unit_sts alone and the first
 seed of each entry, mub_sts, mub_sts_corr and mub_sts_fp reached 100 % of
 their lines and branches at 8fcb781, with the read-out's unreachable
-default left out. The
-recorded frames hold one path and no sampling drift, so tl.drift reaches
-only the arithmetic of drift_corr here. Multipath, a real clock offset,
-the early copy of an attack and the rate of early first paths are left to
-the top-level tests and to make target-sts.
+default left out. The multipath cases record the frame again from the
+model with the second path added (sts_rx_case.py --early). No recorded
+frame has a sampling drift, so tl.drift reaches only the arithmetic of
+drift_corr here. A real clock offset, the early copy of an attack and the
+rate of early first paths are left to the top-level tests and to make
+target-sts.
 
 The unit synthesized alone with its generator and AES core (make
 synth-sts) at 0be82a2 has the figures given in the following table.

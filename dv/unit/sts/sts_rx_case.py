@@ -13,7 +13,9 @@ as 32 hex digits) and expect.txt (one line per lag: re and im of A[t]).
 With --wrong-key the receiver's key differs from the sender's in one bit.
 With --null-pairs samples.txt is rewritten so that the two samples of every
 chip cancel at lag zero (+40 c, -40 c), which leaves the energy at zero
-while the neighbouring lags hold the sequence.
+while the neighbouring lags hold the sequence. With --early N samples.txt
+is recorded again from the model with a second, earlier path N samples
+ahead of the frame's own, --early-db below it, at --snr per sample.
 """
 
 import argparse
@@ -25,6 +27,9 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from mub_model import sts  # noqa: E402
+from mub_model.channel import add_noise, analog_receive  # noqa: E402
+from mub_model.rx_float import Finger  # noqa: E402
+from mub_model.tx import transmit_sts  # noqa: E402
 from mub_model.rx_float import (TIME_MOD, sts_check, sts_chip_indices,  # noqa: E402
                                 sts_correlate, sts_first_path, sts_time)
 
@@ -32,6 +37,12 @@ INDEX_MOD = 1 << 34
 DRIFT_LIMIT = (1 << 23) - 1
 FP_LIMIT = 3584
 NULL_PAIR_LEVEL = 40
+
+# Recording as in sts_model_vectors.py rx: ADC gain, limits and rail units
+RECORD_LEAD = 64
+ADC_GAIN = 0.8
+ADC_LIMIT = 31
+RAIL_UNITS = 4
 
 
 def read_pairs(path):
@@ -45,6 +56,21 @@ def read_pairs(path):
 
 def register_value(frame, name):
     return sum(frame[f"{name}{i}"] << (32 * (3 - i)) for i in range(4))
+
+
+def two_path_record(frame, key, v, n_seg, early, early_db, snr_db, rng):
+    """The frame through its own path and one earlier path, with noise."""
+    sent = transmit_sts(key, v, frame["n_rep"], n_seg)
+    delay = frame["delay"] / 1000.0
+    phases = rng.uniform(0, 2 * np.pi, 2)
+    fingers = [Finger(delay - early, 10 ** (early_db / 20) * np.exp(1j * phases[0])),
+               Finger(delay, np.exp(1j * phases[1]))]
+    received = analog_receive(np.concatenate([np.zeros(RECORD_LEAD), sent.samples]), fingers)
+    if snr_db is not None:
+        received = add_noise(received, 100.0 / 10.0 ** (snr_db / 10.0), rng)
+    rails = [RAIL_UNITS * np.clip(np.rint(ADC_GAIN * part), -ADC_LIMIT - 1, ADC_LIMIT)
+             for part in (received.real, received.imag)]
+    return rails[0] + 1j * rails[1]
 
 
 def parse_arguments(argv):
@@ -62,6 +88,9 @@ def parse_arguments(argv):
     parser.add_argument("--not-ok", action="store_true", help="counter value not usable")
     parser.add_argument("--wrong-key", action="store_true")
     parser.add_argument("--null-pairs", action="store_true")
+    parser.add_argument("--early", type=float, help="early path, samples ahead")
+    parser.add_argument("--early-db", type=float, default=-6.0, help="early path level")
+    parser.add_argument("--snr", type=float, help="with --early: SNR per sample in dB")
     return parser.parse_args(argv)
 
 
@@ -81,6 +110,10 @@ def main(argv=None):
 
     rx_key = key ^ (1 << int(rng.integers(0, 128))) if args.wrong_key else key
     chips = sts.chips(rx_key, v, n_seg)
+    if args.early is not None:
+        samples = two_path_record(frame, key, v, n_seg, args.early, args.early_db, args.snr, rng)
+        (args.vec / "samples.txt").write_text("".join(
+            f"{int(s.real)} {int(s.imag)}\n" for s in samples))
     if args.null_pairs:
         starts = sts_chip_indices(sfd_model, n_seg, len(chips) // n_seg)
         samples = np.zeros(len(samples), dtype=np.complex128)
