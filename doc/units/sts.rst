@@ -352,8 +352,7 @@ sts_rx_null_energy      the two samples of every chip cancel at lag zero, so E i
 sts_rx_randinit         sts_rx_seg1 from a random two-state start of mub_sts
 ======================  ========================================================
 
-All 28 runs passed in ``make test-sim TESTS=unit_sts`` at the commit that
-added the last three. In
+All 28 runs passed at 96a7910 in ``make test-sim TESTS=unit_sts``. In
 the coverage build of make coverage, run through its script
 (dv/coverage/run_coverage.py) with the list unit_sts alone and the first
 seed of each entry, mub_sts, mub_sts_corr and mub_sts_fp reached 100 % of
