@@ -295,15 +295,36 @@
   // every frame takes the next blocks on both sides.
   task automatic test_sts_back_to_back();
     mub_tb_dac_frame frame;
+    mub_tb_dac_frame frames[$];
     logic [31:0]     ctrs[$];
     logic [39:0]     truth[$];
     sts_load_vecs();
     sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
+    // each start follows the previous frame's last sample at once, and the
+    // status records are read after the last frame
     foreach (sts_vecs[i]) begin
       ctrs.push_back(mac[1].sts_active.rx_v[31:0] + 32'(16 * sts_infos[0].n_seg * i));
-      sts_send(sts_vecs[i], sts_infos[i], frame);
+      if (mac[0].sts_active.tx_v !== sts_infos[i].v)
+        fail($sformatf("test sequence: A's TX_V %h, frame %0d made with %h",
+                       mac[0].sts_active.tx_v, i, sts_infos[i].v));
+      mac[0].tx_start(0);
+      mac[0].advance_sts_tx(sts_infos[i].n_seg);
+      mon[0].wait_frame(frame_clocks(sts_vecs[i]), frame);
+      frames.push_back(frame);
       truth.push_back(sts_true_time(rx_source.starts[$], sts_vecs[i].sfd_offset));
+    end
+    foreach (sts_vecs[i]) begin
+      if (compare_dac("A", frames[i], sts_vecs[i]))
+        cover_hit($sformatf("sts_tx_seg_%0d", sts_infos[i].code));
+      mac[0].check_tx_status(frames[i], sts_vecs[i].sfd_offset);
+      if (i > 0 && frames[i] != null && frames[i-1] != null) begin
+        note($sformatf("back-to-back frame %0d: %0d clocks after the previous one", i,
+                       frames[i].start_cycle - frames[i-1].end_cycle));
+        if (frames[i].start_cycle > frames[i-1].end_cycle + 40)
+          fail($sformatf("back-to-back frame %0d started %0d clocks after the previous one", i,
+                         frames[i].start_cycle - frames[i-1].end_cycle));
+      end
     end
     rx_wait_packets(sts_vecs.size(), 20000);
     if (rx_done_b.size() != sts_vecs.size())
