@@ -360,14 +360,8 @@ package mub_pkg;
     logic [STS_CTR_W-1:0]         ctr;
   } mub_sts_res_s;
 
-  // STS fields of a packet written by the back end, with rx_evt.frame_done
-  typedef struct packed {
-    logic                         valid;
-    logic                         fail;
-    logic signed [STS_DIFF_W-1:0] diff;
-    logic [STS_QUAL_W-1:0]        quality;
-    logic [STS_CTR_W-1:0]         ctr;
-  } mub_rx_sts_s;
+  // Fields of an STS packet as written, valid with its rx_evt.frame_done
+  typedef mub_sts_res_s mub_rx_sts_s;
 
   // ---------------------------------------------------------------------------
   // Channel estimate readout
