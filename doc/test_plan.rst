@@ -389,12 +389,9 @@ At rate code 5 the payload can still fail its CRC-32 at low per-sample SNR,
 which the DAC error floor of the air interface specification, section 11,
 and the channel's own inter-chip interference allow.
 
-The top-level STS tests (top_sts_*) carry a known issue in
-dv/tests/top.yaml until both sides of the STS unit are in the top level,
-so their cover points are reported as unmet without failing ``make
-coverage``. No STS_FAIL point stands for an invalid preamble timestamp,
-because no test makes the timestamp invalid on purpose, so that cause of
-STS_FAIL is not checked at the top level.
+No STS_FAIL point stands for an invalid preamble timestamp, because no
+test makes the timestamp invalid on purpose, so that cause of STS_FAIL is
+not checked at the top level.
 
 The following items are not yet checked in this list.
 
