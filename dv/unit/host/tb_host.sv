@@ -3003,22 +3003,70 @@ module tb_host;
     sts_res = '0;
     check(sts_rx.v == rx_v, "result in the clock of rx_cmd.abort does not advance RX_V");
 
-    // TX start during an STS receive frame, in the clock of its SFD
+    // TX start during an STS receive frame, in the clock of its SFD: the
+    // transmit path takes TX_V unadvanced and RX_V does not move
     wr(A_CMD, C_RX_START);
     pulse(EV_ACQUIRED);
     clear_logs();
     tx_v = sts_tx.v;
+    s = cyc + 3;
     fork
       wr_at(A_CMD, C_TX_START, a);
-      pulse_at(EV_SFD_FOUND, cyc + 3);
+      pulse_at(EV_SFD_FOUND, s);
+      for (int k = 0; k <= 3; k++) begin
+        to_clock(s - 1 + k);
+        #1;
+        if (k == 1)
+          check(tx_cmd.start && acq_evt.sfd_found && sts_tx.ok,
+                "SFD in the clock of tx_cmd.start");
+        check(sts_rx.v == rx_v, $sformatf("RX_V unchanged %0d clocks after the TX command", k));
+        check(sts_tx.v == ((k < 3) ? tx_v : stepped(tx_v, 2)), $sformatf(
+              "TX_V %0d clocks after the TX command", k));
+      end
     join
-    to_clock(a + 3);
+    check(a == s - 1, "testbench access clock prediction");
     check(start_clocks.size() == 1 && start_clocks[0] == a + 1 && rx_abort_clocks.size() == 1
             && rx_abort_clocks[0] == a + 1, "TX start with the SFD of a receive frame");
-    check(sts_tx.v == stepped(tx_v, 2) && sts_rx.v == rx_v,
-          "TX start with an SFD: TX_V takes the blocks, RX_V unchanged");
     to_clock(a + tx_frame_clocks + 3);
     pop_txs();
+    clear_status();
+
+    // A passing receive result in the clock of an accepted TX command
+    // advances RX_V, one in the clock of tx_cmd.start and rx_cmd.abort is
+    // dropped, and TX_V moves only with its own start
+    for (int k = 0; k < 2; k++) begin
+      wr(A_CMD, C_RX_START);
+      pulse(EV_ACQUIRED);
+      pulse(EV_SFD_FOUND);
+      clear_logs();
+      tx_v = sts_tx.v;
+      rx_v = sts_rx.v;
+      b = cyc + 2;
+      next_v = (k == 0) ? stepped(rx_v, 2) : rx_v;
+      fork
+        wr_at(A_CMD, C_TX_START, a);
+        begin
+          to_clock(b + k);
+          sts_res.valid = 1'b1;
+          sts_res.fail  = 1'b0;
+          @(negedge clk);
+          sts_res = '0;
+        end
+        begin
+          to_clock(b + 1);
+          #1;
+          check(tx_cmd.start && rx_cmd.abort && sts_tx.v == tx_v && sts_rx.v == (k == 0 ? next_v :
+                rx_v), $sformatf("result %0d clocks after the TX command: start clock", k));
+        end
+      join
+      check(a == b, "testbench access clock prediction");
+      to_clock(a + 3);
+      check(sts_tx.v == stepped(tx_v, 2) && sts_rx.v == next_v, $sformatf(
+            "result %0d clocks after the TX command: each counter by its own rule", k));
+      to_clock(a + tx_frame_clocks + 3);
+      pop_txs();
+      rx_v = sts_rx.v;
+    end
     clear_status();
 
     // RX_STS shows a packet from the clock after it is written
