@@ -343,8 +343,12 @@ says so.
      - High
      - Separate counters TX_V and RX_V. The transmit frame uses TX_V,
        and RX_V advances only with a passing result, never at an SFD.
-     - host_sts (transmit frames leave RX_V and receive frames TX_V). The
-       SFD in the clock of tx_cmd.start is not tested on its own.
+     - host_sts (transmit frames leave RX_V and receive frames TX_V, the
+       SFD of an STS receive frame in the clock of tx_cmd.start with TX_V
+       and RX_V checked clock by clock, a passing receive result in the
+       clock of the TX command and in the clock of its start), make
+       formal (host_sts: each counter moves only by its own load or
+       advance)
    * - S3
      - Three devices share one key and one counter. One misses a reply,
        stays behind and then sends blocks that another device has
