@@ -154,7 +154,7 @@ host_sts       STS register reset values, key word order and write-only reads,
                an advance against a commit application, a write, a read and a
                commit request in an advance clock, late, aborted and refused
                STS starts, a result with rx_cmd.abort, a TX start with the SFD
-               of a receive frame, RX_STS and reset
+               or the result of a receive frame, RX_STS and reset
 =============  ==================================================================
 
 All of them passed in the simulator. The header test
