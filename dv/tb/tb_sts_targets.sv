@@ -50,22 +50,15 @@ module tb_sts_targets;
       max_cycles = 100_000 * longint'(frames) + 200_000;
   end
 
+  `include "mub_tb_targets.svh"
+
   // ===========================================================================
-  // Environment
+  // Source and time map
   // ===========================================================================
-  // Only the path from A to B carries a signal. It comes from A's DAC or,
-  // for the attack, from the vector file played in A's place.
-  mub_tb_rng          chan_rng;
+  // The signal from A to B comes from A's DAC or, for the attack, from the
+  // vector file played in A's place.
   mub_tb_rx_source    source;
   mub_tb_rx_clock_map b_map;
-  real                first_delay_ns;
-
-  function automatic void build_env();
-    build_agents();
-    chan_rng = new_channel(1);
-    front[0] = new("A", vifs[0], null);
-    front[1] = new("B", vifs[1], channel[1]);
-  endfunction
 
   task automatic take_channel();
     source = new("A to B", dev_a);
@@ -76,87 +69,6 @@ module tb_sts_targets;
     channel[1].source   = source;
     source.relay_on     = !attack;
     b_map               = new(dev_b);
-  endtask
-
-  // A fresh delay and fresh phases for every frame, the first path uniform
-  // in 20 to 30 ns so that its sub-sample part is uniform.
-  function automatic void draw_channel();
-    first_delay_ns = 20.0 + 10.0 * chan_rng.uniform();
-    channel[1].clear_taps();
-    case (profile)
-      "first_path": begin
-        channel[1].add_tap(first_delay_ns, 0.5, 2.0 * PI * chan_rng.uniform());
-        channel[1].add_tap(first_delay_ns + 10.0, 1.0, 2.0 * PI * chan_rng.uniform());
-        channel[1].normalise();
-      end
-      "single": channel[1].add_tap(first_delay_ns, 1.0, 2.0 * PI * chan_rng.uniform());
-      default: begin
-        $display("TEST FAILED");
-        $fatal(1, "unknown channel profile '%s'", profile);
-      end
-    endcase
-    set_channel_offsets(1);
-  endfunction
-
-  // Mean noiseless power per sample at B's input from sample start on,
-  // through the drawn taps and pulse, as the timestamp measurements take it.
-  function automatic real section_power(mub_tb_tx_vec vec, int start);
-    mub_tb_dac_mon fake;
-    mub_tb_channel path;
-    int            skip, count, used;
-    real           sum, re, im, offset, ts;
-    skip  = vec.dac_re.size() - vec.samples;
-    count = vec.samples - start < 16000 ? vec.samples - start : 16000;
-    fake  = new("power", dev_a);
-    for (int i = 0; i < count; i++) begin
-      fake.ring_re[i] = real'(vec.dac_re[skip+start+i]);
-      fake.ring_im[i] = real'(vec.dac_im[skip+start+i]);
-    end
-    fake.samples_seen = longint'(count);
-    fake.last_active  = longint'(count) - 1;
-    path              = new(fake, 0.0, dev_a.clk_period, chan_rng);
-    path.tap_delay    = channel[1].tap_delay;
-    path.tap_re       = channel[1].tap_re;
-    path.tap_im       = channel[1].tap_im;
-    ts                = dev_a.clk_period / 3.0;
-    offset            = chan_rng.uniform();
-    sum               = 0.0;
-    used              = 0;
-    for (int i = 16; i < count - 16; i++) begin
-      path.sample_at(first_delay_ns + (real'(i) + offset) * ts, re, im);
-      sum += re * re + im * im;
-      used++;
-    end
-    return sum / real'(used);
-  endfunction
-
-  // ===========================================================================
-  // Checkers
-  // ===========================================================================
-  mub_tb_rx_pkt rx_done_b[$];
-
-  task automatic rx_checker();
-    mub_tb_rx_pkt pkt;
-    forever begin
-      wait_clock(1);
-      while (sink[1].packets.size() > 0) begin
-        pkt = sink[1].packets.pop_front();
-        check_rx_format("B", pkt, 1'b1);
-        rx_done_b.push_back(pkt);
-      end
-    end
-  endtask
-
-  task automatic frame_end_watch();
-    int seen;
-    seen = 0;
-    forever begin
-      wait_clock(0);
-      if (mon[0].frame_count != seen) begin
-        seen = mon[0].frame_count;
-        mac[0].frame_ended();
-      end
-    end
   endtask
 
   // ===========================================================================
@@ -185,23 +97,28 @@ module tb_sts_targets;
     advance = keys.exists("advance") ? int'(keys["advance"]) : 0;
   endfunction
 
+  // STS mode, the key and both counters on the frame's value, one commit
+  task automatic load_session(int d, mub_tb_tx_vec vec);
+    mac[d].shadow.n_rep          = vec.n_rep;
+    mac[d].shadow.carrier_halves = int'(carrier_ratio * 2.0);
+    mac[d].shadow.sts_mode       = 1'b1;
+    mac[d].shadow.sts_seg        = code;
+    mac[d].write_sts_key(key);
+    mac[d].write_sts_tx_v(v);
+    mac[d].write_sts_rx_v(v);
+    mac[d].write_shadow();
+    mac[d].commit();
+  endtask
+
   // B is reset before every frame, so every frame starts from the same
-  // receiver state, and takes the session with RX_V on the frame's counter.
+  // receiver state.
   task automatic prepare_receiver(mub_tb_tx_vec vec);
     reset_device(1, 8);
-    mac[1].shadow.n_rep          = vec.n_rep;
-    mac[1].shadow.rx_continuous  = 1'b0;
-    mac[1].shadow.antenna        = rng.range(0, 1);
-    mac[1].shadow.ant_delay[0]   = 16'(rng.next());
-    mac[1].shadow.ant_delay[1]   = 16'(rng.next());
-    mac[1].shadow.carrier_halves = int'(carrier_ratio * 2.0);
-    mac[1].shadow.sts_mode       = 1'b1;
-    mac[1].shadow.sts_seg        = code;
-    mac[1].write_sts_key(key);
-    mac[1].write_sts_tx_v(v);
-    mac[1].write_sts_rx_v(v);
-    mac[1].write_shadow();
-    mac[1].commit();
+    mac[1].shadow.rx_continuous = 1'b0;
+    mac[1].shadow.antenna       = rng.range(0, 1);
+    mac[1].shadow.ant_delay[0]  = 16'(rng.next());
+    mac[1].shadow.ant_delay[1]  = 16'(rng.next());
+    load_session(1, vec);
     apb[1].write(REG_FP_CTRL, FP_CTRL_STS);
   endtask
 
@@ -235,16 +152,7 @@ module tb_sts_targets;
       $fatal(1, "cannot write '%s'", csv_path);
     end
 
-    // A's session, once
-    mac[0].shadow.n_rep          = vec.n_rep;
-    mac[0].shadow.carrier_halves = int'(carrier_ratio * 2.0);
-    mac[0].shadow.sts_mode       = 1'b1;
-    mac[0].shadow.sts_seg        = code;
-    mac[0].write_sts_key(key);
-    mac[0].write_sts_tx_v(v);
-    mac[0].write_sts_rx_v(v);
-    mac[0].write_shadow();
-    mac[0].commit();
+    load_session(0, vec);
     take_channel();
     note($sformatf("STS run %s: %0d frames, profile %s, %.1f dB per sample, N_seg %0d, %s, A %.3f ppm, B %.3f ppm",
                    point, frames, profile, snr_db, n_seg, attack ? "attack" : "honest", ppm_a,
@@ -320,6 +228,7 @@ module tb_sts_targets;
   // Main sequence
   // ===========================================================================
   initial begin
+    sts_packets = 1'b1;
     start_bench();
     fork
       frame_end_watch();
