@@ -43,12 +43,15 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from mub_model import framing, sts  # noqa: E402
 from mub_model.channel import add_noise, analog_receive  # noqa: E402
 from mub_model.rx_float import (STS_FLOOR_RESET, STS_LAGS, STS_THRESH_RESET,  # noqa: E402
                                 TIME_MOD, Finger, sts_correlate, sts_first_path, sts_time)
 from mub_model.tx import DAC_LIMIT, transmit_sts  # noqa: E402
+
+from gen_tx_vectors import write_dac  # noqa: E402
 
 LANES = 3
 ADC_LIMIT = 31
@@ -61,14 +64,6 @@ RECORD_LEAD = 64
 # ------------------------------------------------------------------------------
 def register_lines(name, value):
     return [f"{name}{i}=0x{word:08x}" for i, word in enumerate(sts.key_words(value))]
-
-
-def write_dac(path, iq):
-    span = 2 * DAC_LIMIT + 1
-    table = np.array([f"{re} {im}" for re in range(-DAC_LIMIT, DAC_LIMIT + 1)
-                      for im in range(-DAC_LIMIT, DAC_LIMIT + 1)])
-    index = (iq[:, 0] + DAC_LIMIT) * span + (iq[:, 1] + DAC_LIMIT)
-    path.write_text("\n".join(table[index]) + "\n")
 
 
 def write_tx(out, key, v, n_rep, code, lane=0):

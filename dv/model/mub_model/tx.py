@@ -24,21 +24,8 @@ SAMPLES_PER_CHIP = 2
 MCIDS_PER_BLOCK = CCDM_SIZE // len(DATA_POSITIONS)
 
 
-@dataclasses.dataclass
-class TxFrame:
-    rate: int
-    mhr: bytes
-    payload: bytes
-    n_rep: int
-    header_value: int
-    hcs: int
-    crc32: int
-    n_header: int
-    n_payload: int
-    block_bits: list
-    block_rates: list
-    block_dac: np.ndarray
-    iq: np.ndarray
+class FrameSamples:
+    """DAC samples of a frame held in iq, with its N_rep."""
 
     @property
     def samples(self):
@@ -52,6 +39,23 @@ class TxFrame:
     @property
     def num_samples(self):
         return len(self.iq)
+
+
+@dataclasses.dataclass
+class TxFrame(FrameSamples):
+    rate: int
+    mhr: bytes
+    payload: bytes
+    n_rep: int
+    header_value: int
+    hcs: int
+    crc32: int
+    n_header: int
+    n_payload: int
+    block_bits: list
+    block_rates: list
+    block_dac: np.ndarray
+    iq: np.ndarray
 
 
 # ------------------------------------------------------------------------------
@@ -185,25 +189,13 @@ def frame_samples(rate, mhr, payload, n_rep):
 # STS frame
 # ------------------------------------------------------------------------------
 @dataclasses.dataclass
-class StsFrame:
+class StsFrame(FrameSamples):
     key: bytes
     v: int
     n_rep: int
     n_seg: int
     chips: np.ndarray
     iq: np.ndarray
-
-    @property
-    def samples(self):
-        return self.iq[:, 0] + 1j * self.iq[:, 1]
-
-    @property
-    def sfd_offset(self):
-        return framing.sfd_offset(self.n_rep)
-
-    @property
-    def num_samples(self):
-        return len(self.iq)
 
     @property
     def next_v(self):
