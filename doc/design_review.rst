@@ -484,3 +484,23 @@ says so.
        mub_sts description, sections 5 and 7, give them.
      - test_regs_header.py of make test-model (mub_reg_pkg against
        sw/mub_regs.h), host_sts (reset values and fields)
+   * - S15
+     - Found after the plan was fixed. A sender without the key puts a
+       weak copy of a plain preamble and SFD 55 samples ahead, so the
+       preamble first path is reported 55 samples early. In the STS it
+       sends sample pairs b, -b aligned with the receiver's chip pairs.
+       Every pair sum at lag zero is then zero, so the energy reference
+       taken at lag zero holds only noise, while every odd lag carries
+       large random power. Lag -55 passes the threshold, STS_DIFF is near
+       zero and the frame passes, 55 samples (about 16 m) short. Energy
+       placed only in the gap before the chips, which lags -56 to -1 read
+       and lag zero does not, works the same way.
+     - High
+     - The energy reference is the larger of the two parity sums of the
+       squared pair sums over every pair start that any lag reads
+       (mub_sts description, section 4.1). It bounds the mean power of
+       every lag whatever the signal, so such a frame fails except by
+       chance.
+     - Not yet written: a top-level attack with cancelling pairs and one
+       with energy in the gap, and receive unit cases of both. The
+       receive RTL and the reference model do not yet follow the fix.

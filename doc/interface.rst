@@ -744,8 +744,9 @@ drift correction and the quality in full. The result is
               saturated to -2,047 .. +2,047 (1/64 sample)
 
 so a positive STS_DIFF puts the STS path later than the preamble's first
-path. The quality is 8 log2 of the STS path's power over the mean power of
-a lag that holds no path, in a piecewise-linear form, from 0 to 255.
+path. The quality is 8 log2 of the STS path's power over an energy
+reference that bounds the mean power of a lag that holds no path, in a
+piecewise-linear form, from 0 to 255.
 
 The frame passes when every one of these holds:
 

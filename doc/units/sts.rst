@@ -79,17 +79,28 @@ the correlator forms for each of the 64 lags t = -56 to +7
    A[t] = sum over s = 0 .. N_seg - 1, n = 0 .. 2047 of
           c[2048 s + n] * q[x_s + 2 n + t]
 
-coherently over every segment, and the received energy at lag zero
+coherently over every segment. Lag t reads the pair sums that start at
+x_s + t + 2 n, so every pair start that any lag reads lies between
+x_s - 56 and x_s + 4101. The energy reference sums the squared pair sums
+of each parity over that range and takes the larger:
 
 .. code-block:: text
 
-   E = sum over s, n of |q[x_s + 2 n]|^2
+   E_p = sum over s = 0 .. N_seg - 1, k = 0 .. 2078 of |q[x_s - 56 + p + 2 k]|^2
+   E   = max(E_0, E_1)
 
-which is the expectation of the power of A[t] at a lag that holds no path,
-signal and noise included. Both are exact integers with no rounding. The
-chips c come from the receive generator, started at tl.frame_start with
-the active RX_V. The lag window reaches 56 samples ahead of the tracked
-path, so it covers a first path up to 56 samples ahead of the strongest.
+For a received signal that does not follow the chips, the mean power of
+lag t is the sum of the squared pair sums that the lag reads, which is
+part of E_p with p = t mod 2 (0 or 1) and therefore at most E. This holds
+whatever the signal, so a sender without the key cannot raise the power of
+a lag over the threshold of section 5.1 except by chance. For an honest
+frame E_0 is the larger at high SNR and equals the energy of the
+chip-aligned pairs plus that of the 28 pairs before and 3 pairs after the
+chips of each segment. Both E_p and A[t] are exact integers with no
+rounding. The chips c come from the receive generator, started at
+tl.frame_start with the active RX_V. The lag window reaches 56 samples
+ahead of the tracked path, so it covers a first path up to 56 samples
+ahead of the strongest.
 
 4.2 Sample order
 ----------------
@@ -114,8 +125,9 @@ its three samples (10 bits per rail, registered) and adds it to its
 chip from the generator and odd ones repeat it, so the unit takes 0 to 2
 chips per clock. The energy adds the squared pair sums of the three
 pairs that end on the lanes of a clock (lane 0 pairs with lane 2 of the
-clock before), gated by the chip-start flag of lag zero, into a 30-bit
-sum.
+clock before) into two 30-bit sums, one for each pair parity, while the
+pair start lies in the range of section 4.1, and E is the larger of the
+two at the end of the frame.
 
 5 First path and result
 =======================
@@ -131,16 +143,17 @@ STS_THRESH and STS_FLOOR from STS_CTRL, a lag is over the threshold when
 
    8 P[t] > STS_THRESH * E'   and   P[t] >= floor(P_max / 2^STS_FLOOR)
 
-The first rule keeps noise out and the second the sidelobes of the
-sequence itself, which scale with the signal. At its reset value of 4,
-STS_FLOOR places the floor 12 dB below the strongest path, which passes a
-first path 6 dB below it. The first rule is the harder one for a weak
-first path. On the first-path profile at -15 dB per sample, make
-target-sts missed the first path in 12 of 99 frames with one segment and
-in none of 100 with four (doc/results.rst, section 6.2). The first path
-t_f is the lowest lag over the threshold. When no lag is over it, the
-frame has no STS path. The peak t_m is the lowest lag in t_f to +6 with
-P[t] >= P[t + 1], or +6 when there is none.
+The first rule keeps out noise and any signal that does not follow the
+chips, and the second the sidelobes of the sequence itself, which scale
+with the signal. At its reset value of 4, STS_FLOOR places the floor 12 dB
+below the strongest path, which passes a first path 6 dB below it. The
+first rule is the harder one for a weak first path. On the first-path
+profile at -15 dB per sample, make target-sts missed the first path in 12
+of 99 frames with one segment and in none of 100 with four
+(doc/results.rst, section 6.2). The first path t_f is the lowest lag over
+the threshold. When no lag is over it, the frame has no STS path. The peak
+t_m is the lowest lag in t_f to +6 with P[t] >= P[t + 1], or +6 when there
+is none.
 
 5.2 Fit
 -------
@@ -279,7 +292,7 @@ Pair sum rail q                9        signed, +-254
 Lag term per clock, rail       10       signed, three samples
 Correlation rail A             22       signed, 254 x 8,192 at most
 Lag power P                    43       unsigned, at most 8.66e12
-Energy E                       30       unsigned, 8,192 x 2 x 254^2 at most
+Energy E_0, E_1                30       unsigned, 4 x 2,079 x 2 x 254^2 at most
 Magnitude M                    22       unsigned
 Fraction delta                 7        signed, +-32, 1/64 sample
 Drift correction drift_corr    8        signed, at most 84 in magnitude
