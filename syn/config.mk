@@ -61,6 +61,14 @@ endif
 
 export PLACE_DENSITY      ?= 0.55
 
+# The hold buffers of mub_rake crowd the rows beside its top left macro, where
+# the router ran out of tracks. One site of padding on each side of every
+# cell spreads them.
+ifeq ($(DESIGN_NAME),mub_rake)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
 # The placement files give each macro a halo of 2 um on its pin side alone.
 # This halo serves only a macro that is left to the flow's placer.
 export MACRO_PLACE_HALO   ?= 2 2
