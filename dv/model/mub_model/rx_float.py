@@ -482,6 +482,7 @@ STS_TOL_RESET = 32
 STS_MIN_QUAL_RESET = 32
 STS_ALIGN = -32
 STS_DRIFT_K = {1: 6143, 2: 11263, 4: 21503}
+STS_ENERGY_PAIRS = 2079
 TIME_MOD = 1 << 40
 
 
@@ -522,12 +523,28 @@ def sts_chip_indices(sfd_index, n_seg, chips_per_segment):
     return (starts[:, None] + CHIP_STEP * chip[None, :]).reshape(-1)
 
 
+def sts_energy(samples, sfd_index, n_seg):
+    """E = max(E_0, E_1) over every pair start that a lag reads.
+
+    E_p sums |q[m]|^2 over the pair starts m = x_s - 56 + p + 2 k, k = 0 to
+    2078, of every segment, so that the empty-lag power of any lag is part
+    of E_(t mod 2), whatever the signal.
+    """
+    starts = (sfd_index + framing.STS_GAP_SAMPLES
+              + framing.STS_SEGMENT_SAMPLES * np.arange(n_seg) + STS_LAGS[0])
+    sums = []
+    for parity in (0, 1):
+        index = (starts[:, None] + parity + CHIP_STEP * np.arange(STS_ENERGY_PAIRS)[None, :])
+        pairs = _take(samples, index.reshape(-1)) + _take(samples, index.reshape(-1) + 1)
+        sums.append(float(np.sum(pairs.real ** 2 + pairs.imag ** 2)))
+    return max(sums)
+
+
 def sts_correlate(samples, sfd_index, chips, n_seg):
     """A[t] over the lag window and the energy E, coherent over every segment.
 
-    q[m] = r[m] + r[m + 1] is the chip-pair sum, A[t] the sum of c q[x + t]
-    over the chips, and E the sum of |q[x]|^2 at lag zero. Integer samples
-    give exact integers.
+    q[m] = r[m] + r[m + 1] is the chip-pair sum and A[t] the sum of c q[x + t]
+    over the chips. Integer samples give exact integers.
     """
     samples = np.asarray(samples, dtype=np.complex128)
     chips = np.asarray(chips)
@@ -536,9 +553,7 @@ def sts_correlate(samples, sfd_index, chips, n_seg):
     for position, lag in enumerate(STS_LAGS):
         pairs = _take(samples, index + lag) + _take(samples, index + lag + 1)
         correlation[position] = pairs @ chips
-    pairs = _take(samples, index) + _take(samples, index + 1)
-    energy = float(np.sum(pairs.real ** 2 + pairs.imag ** 2))
-    return correlation, energy
+    return correlation, sts_energy(samples, sfd_index, n_seg)
 
 
 def sts_magnitude(correlation):

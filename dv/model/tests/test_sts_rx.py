@@ -47,9 +47,10 @@ def test_correlation_and_energy_against_formula():
         total = sum(frame.chips[2048 * s + n] * q(sfd + 1024 + 5120 * s + 2 * n + lag)
                     for s in range(2) for n in range(2048))
         assert abs(correlation[lag + 56] - total) < 1e-6, lag
-    expected = sum(abs(q(sfd + 1024 + 5120 * s + 2 * n)) ** 2
-                   for s in range(2) for n in range(2048))
-    assert energy == pytest.approx(expected, rel=1e-12)
+    # pair starts x_s - 56 to x_s + 4101, the larger parity sum
+    parity_sums = [sum(abs(q(sfd + 1024 + 5120 * s - 56 + p + 2 * k)) ** 2
+                       for s in range(2) for k in range(2079)) for p in (0, 1)]
+    assert energy == pytest.approx(max(parity_sums), rel=1e-12)
 
 
 def test_magnitude_estimate():
@@ -200,3 +201,57 @@ def test_fail_rules():
     assert sts_check(result, ts_sts, truth - 5000).diff == 2047
     assert sts_check(result, ts_sts, truth + 5000).diff == -2047
     assert sts_check(result, ts_sts + 2 ** 40, truth).diff == pytest.approx(0, abs=FIT_BOUND)
+
+
+# ------------------------------------------------------------------------------
+# Signals that do not follow the chips
+# ------------------------------------------------------------------------------
+def lag_zero_energy(samples, sfd_index, n_seg):
+    """The energy reference of lag zero alone, which these signals defeat."""
+    index = [sfd_index + 1024 + 5120 * s + 2 * n for s in range(n_seg) for n in range(2048)]
+    pairs = samples[index] + samples[[i + 1 for i in index]]
+    return float(np.sum(np.abs(pairs) ** 2))
+
+
+def attack_record(frame, form, seed, level=10.0):
+    """Preamble and SFD, then cancelling pairs on the chips or energy in the gaps.
+
+    The gap form keeps the noise low, so that its few samples stand out
+    against the lag-zero energy.
+    """
+    rng = np.random.default_rng(seed)
+    samples = np.zeros(frame.num_samples + 64, dtype=np.complex128)
+    samples[:frame.sfd_offset] = frame.samples[:frame.sfd_offset]
+    for segment in range(frame.n_seg):
+        x = frame.chip_start(segment)
+        if form == "pairs":
+            values = level * rng.choice([-1.0, 1.0], 2048)
+            samples[x:x + 4096:2] = values
+            samples[x + 1:x + 4097:2] = -values
+        else:
+            samples[x - 56:x] = level * rng.choice([-1.0, 1.0], 56)
+    return add_noise(samples, 1.0 if form == "pairs" else 0.01, rng)
+
+
+@pytest.mark.parametrize("form", ["pairs", "gap"])
+@pytest.mark.parametrize("n_seg", [1, 4])
+def test_signals_off_the_chips_find_no_path(form, n_seg):
+    frame = transmit_sts(KEY, 11, 16, n_seg)
+    samples = attack_record(frame, form, seed=n_seg)
+    correlation, energy = sts_correlate(samples, frame.sfd_offset, frame.chips, n_seg)
+    assert not sts_first_path(correlation, energy).found
+
+    # against the lag-zero energy alone the same signal gives a path
+    weak = sts_first_path(correlation, lag_zero_energy(samples, frame.sfd_offset, n_seg))
+    assert weak.found and weak.first_lag < 0
+
+
+@pytest.mark.parametrize("snr_db", [None, -15.0])
+def test_energy_reference_of_an_honest_frame(snr_db):
+    frame = transmit_sts(KEY, 12, 16, 1)
+    samples = received(frame, [Finger(3.0, 1.0)], snr_db=snr_db, seed=13)
+    correlation, energy = sts_correlate(samples, frame.sfd_offset + 3, frame.chips, 1)
+    # The wider sum adds 31 pairs to the chips' 2,048. At low SNR both
+    # parities carry about the same energy and the larger one is taken.
+    ratio = energy / lag_zero_energy(samples, frame.sfd_offset + 3, 1)
+    assert 1.0 <= ratio < 1.05

@@ -94,11 +94,13 @@ def test_rx_record_and_result(tmp_path):
     chips = sts.chips(key, v, 2)
     corr = np.loadtxt(tmp_path / "corr.txt", dtype=np.int64)
     assert list(corr[:, 0]) == list(range(-56, 8))
-    energy = 0
+    parity_sums = [0, 0]
     for segment in range(2):
-        x = sfd_index + 1024 + 5120 * segment
-        pairs = samples[x:x + 4096:2] + samples[x + 1:x + 4097:2]
-        energy += int(np.sum(pairs ** 2))
+        for parity in (0, 1):
+            start = sfd_index + 1024 + 5120 * segment - 56 + parity
+            pairs = samples[start:start + 4158:2] + samples[start + 1:start + 4159:2]
+            parity_sums[parity] += int(np.sum(pairs ** 2))
+    energy = max(parity_sums)
     for lag in (-56, 0, 1, 7):
         total = 0
         for segment in range(2):
