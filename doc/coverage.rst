@@ -92,9 +92,11 @@ entry on its line when the file is edited above it. The report gives for
 each entry the number of points it removed and how many of them were
 hit, so an unreachable point that was reached shows at once.
 
-Two kinds of point are excluded today. The first is the default item of
-a state machine whose every state has its own item and whose state
-register is reset (nine items in acq, cir, fe, host and rake). The second
+Two kinds of point are excluded today. The first is an unreachable
+default item: that of a state machine whose every state has its own item
+and whose state register is reset (ten items in acq, cir, fe, host, rake
+and sts), and that of the AES S-box, whose 256 input bytes each have
+their own item. The second
 is every point on the lines of an if or case arm that returns from a
 function (eight functions in fe, tx, rake and host). Verilator 5.052 does
 not count such an arm. In a small case, a function called 20 times showed
@@ -159,6 +161,40 @@ report. They include the drift and centre saturation of
 rtl/rake/mub_rake_center.sv (reached only beyond about 1,950 ppm), a few
 saturation and clamp arms of the rake's tracking and four branches of the
 acquisition control.
+
+4.2 Secure-ranging unit
+-----------------------
+
+The STS unit was measured by ``make coverage`` within one ``make ci``
+run from a fresh clone of commit 4663e8d, with four job slots on the
+shared machine (load average 15 to 23 on 8 cores). The lists were those
+of section 4 with unit_sts added, 230 runs in all. 229 passed and the one
+run of top_rx_hdr_gap_low failed as a known issue. The target passed in
+72 minutes of wall time and 5,879 processor seconds, with lines at 99.2%
+(5776/5822) and branches at 98.0% (2478/2528) over rtl/, and all 119
+cover points listed by passing entries were hit, the 29 STS points of
+top.yaml among them.
+
+The S-box default was excluded after that run, and ``make
+coverage-report`` on the same data then gave the figures of the
+following table for the STS unit, with totals of 99.2% of lines
+(5776/5820) and 98.1% of branches (2478/2526).
+
+==================  ================  ========  ================  ==========
+File                Lines hit/total   Line %    Branches hit/all  Branch %
+==================  ================  ========  ================  ==========
+mub_sts.sv          39/39             100.0     13/13             100.0
+mub_sts_aes.sv      51/51             100.0     19/19             100.0
+mub_sts_corr.sv     129/129           100.0     53/53             100.0
+mub_sts_fp.sv       174/174           100.0     78/80             97.5
+mub_sts_gen.sv      86/86             100.0     33/33             100.0
+mub_sts_sbox.sv     258/258           100.0     256/256           100.0
+Unit                737/737           100.0     452/454           99.6
+==================  ================  ========  ================  ==========
+
+The two branches not hit are the energy floor of mub_sts_fp (a frame
+whose energy is zero) and the saturation of the quality at 255. They are
+gaps of the tests and are not excluded.
 
 5 Failures and gaps
 ===================
