@@ -95,7 +95,10 @@ sts_gen         mub_sts_gen with              k-induction, 20    PASS         81
 ==============  ============================  =================  ===========  ========
 
 The sts_gen figure is from one ``make formal-sts_gen`` run on a machine
-with a load average of about 12 on 8 cores.
+with a load average of about 12 on 8 cores. In the ``make ci`` run from a
+fresh clone of commit 4663e8d, with four job slots at a load average of 15
+to 23, all twelve proofs and the 23 SVA reruns passed again, and the
+formal step took 474 s of wall time and 284 processor seconds.
 
 Every proof and SVA rerun passed again in the CI run (.ci/run) of commit
 92877fd, whose RTL is that of release 1.0, in 219 processor seconds. The
