@@ -43,18 +43,19 @@ module mub_sts_corr
   // Last sample any lag needs, after sfd_idx, less 5120 N_seg
   localparam int LAST_AFTER = STS_LAGS + STS_LAG_FIRST - 1;
 
-  // Window slot of lag zero for lane 0, and of the chip start one sample back
-  localparam int ZERO_SLOT = LANES - 1 - STS_LAG_FIRST;
-  localparam int PAIR_SLOT = ZERO_SLOT + 1;
-
   // Lane 2 of the next beat, seen from lane 0 of this one
   localparam int AHEAD = 2 * LANES - 1;
 
   localparam int CHIP_SAMPLES = 2 * STS_SEG_CHIPS;
   localparam int POS_W = 14;
   localparam int SUM_W = FE_W + 2;
+
+  // Last sample of a segment that any lag reads, as a window position
+  localparam int PAIR_END_LAST = CHIP_SAMPLES + STS_LAGS - 2;
+
   localparam int PAIR_SQ_W = 2 * STS_PAIR_W;
-  localparam int BEAT_E_W = PAIR_SQ_W + 2;
+  localparam int LANE_E_W = PAIR_SQ_W + 1;
+  localparam int BEAT_E_W = LANE_E_W + 1;
 
   typedef enum logic [1:0] {
     C_IDLE,
@@ -79,7 +80,7 @@ module mub_sts_corr
   logic                     run_begin;
   logic                     run_end;
   logic                     win_empty;
-  logic                     done_r;
+  logic        [       2:0] done_r;
 
   always_comb begin
     case (i_seg)
@@ -102,21 +103,25 @@ module mub_sts_corr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       state_r <= C_IDLE;
-      done_r  <= 1'b0;
+      done_r  <= '0;
     end else begin
-      done_r <= 1'b0;
+      // The energy settles two clocks after the window drains, so done waits for it
+      done_r <= {done_r[1:0], 1'b0};
       case (state_r)
         C_ARMED: if (run_begin) state_r <= C_RUN;
         C_RUN:   if (run_end) state_r <= C_DRAIN;
         C_DRAIN: begin
           if (win_empty) begin
-            state_r <= C_IDLE;
-            done_r  <= 1'b1;
+            state_r   <= C_IDLE;
+            done_r[0] <= 1'b1;
           end
         end
         default: ;
       endcase
-      if (i_start) state_r <= C_ARMED;
+      if (i_start) begin
+        state_r <= C_ARMED;
+        done_r  <= '0;
+      end
     end
   end
 
@@ -136,7 +141,7 @@ module mub_sts_corr
       if (run_begin) begin
         pos_r <= POS_W'(signed'(lead_diff[POS_W-1:0])) - POS_W'(LANES - 1);
         seg_r <= '0;
-      end else if (state_r == C_RUN) begin
+      end else if ((state_r == C_RUN) || (state_r == C_DRAIN)) begin
         if (pos_r >= POS_W'(STS_SEG_SAMPLES - LANES)) begin
           pos_r <= pos_r + POS_W'(LANES - STS_SEG_SAMPLES);
           seg_r <= seg_r + 3'd1;
@@ -152,10 +157,12 @@ module mub_sts_corr
   // ===========================================================================
   // Position p of a segment holds half of chip p / 2 for p below 4096 and is
   // silent above. An even position takes the next chip, an odd one repeats
-  // the chip of the position before it.
+  // the chip of the position before it. The position counts on through the
+  // drain, where the energy still takes the samples of the last lags.
   logic [LANES-1:0] new_en;
   logic [LANES-1:0] new_first;
   logic [LANES-1:0] new_neg;
+  logic [LANES-1:0] pair_in;
   logic [      1:0] take;
 
   always_comb begin
@@ -174,6 +181,9 @@ module mub_sts_corr
       new_en[lane] = (state_r == C_RUN) && (lane_pos >= 0) && (lane_pos < POS_W'(CHIP_SAMPLES))
                    && (lane_seg <= {1'b0, last_seg_r});
       new_first[lane] = new_en[lane] && !lane_pos[0];
+      pair_in[lane]   = ((state_r == C_RUN) || (state_r == C_DRAIN))
+                      && (lane_pos >= POS_W'(1)) && (lane_pos <= POS_W'(PAIR_END_LAST))
+                      && (lane_seg <= {1'b0, last_seg_r});
       if (new_first[lane]) begin
         new_neg[lane] = (take == 2'd0) ? i_chip[0] : i_chip[1];
         take          = take + 2'd1;
@@ -189,25 +199,27 @@ module mub_sts_corr
   // ===========================================================================
   // Window and sample stage
   // ===========================================================================
-  logic   [      WIN-1:0] win_en_r;
-  logic   [      WIN-1:0] win_neg_r;
-  logic   [PAIR_SLOT:0]   win_first_r;
-  cplx8_t [    LANES-1:0] smp_r;
-  cplx8_t                 smp_prev_r;
+  logic   [  WIN-1:0] win_en_r;
+  logic   [  WIN-1:0] win_neg_r;
+  logic   [LANES-1:0] pair_in_r;
+  logic               pair_odd_r;
+  cplx8_t [LANES-1:0] smp_r;
+  cplx8_t             smp_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start) begin
-      win_en_r    <= '0;
-      win_first_r <= '0;
-      hold_r      <= 1'b0;
+      win_en_r   <= '0;
+      pair_in_r  <= '0;
+      pair_odd_r <= 1'b0;
+      hold_r     <= 1'b0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        win_en_r[LANES-1-lane]    <= new_en[lane];
-        win_first_r[LANES-1-lane] <= new_first[lane];
+        win_en_r[LANES-1-lane] <= new_en[lane];
       end
-      win_en_r[WIN-1:LANES]       <= win_en_r[WIN-1-LANES:0];
-      win_first_r[PAIR_SLOT:LANES] <= win_first_r[PAIR_SLOT-LANES:0];
-      hold_r                       <= new_neg[LANES-1];
+      win_en_r[WIN-1:LANES] <= win_en_r[WIN-1-LANES:0];
+      pair_in_r             <= pair_in;
+      pair_odd_r            <= !pos_r[0];
+      hold_r                <= new_neg[LANES-1];
     end
   end
 
@@ -279,20 +291,28 @@ module mub_sts_corr
   assign o_head_im = acc_im_r[0];
 
   // ===========================================================================
-  // Energy at lag zero
+  // Energy of both pair parities
   // ===========================================================================
-  // The pair ending on lane i starts one sample before it, so its chip-start
-  // flag sits one slot above lag zero. Lane 0 pairs with the last beat's lane 2.
-  logic signed [STS_PAIR_W-1:0] pair_re_r[LANES];
-  logic signed [STS_PAIR_W-1:0] pair_im_r[LANES];
-  logic        [  BEAT_E_W-1:0] beat_energy;
+  // The pair ending on lane i starts one sample before it, and lane 0 pairs
+  // with the last beat's lane 2. A pair ending on an even window position
+  // starts on an odd one and belongs to E_1. Lanes 0 and 2 of a beat always
+  // share a parity and lane 1 has the other.
+  logic signed [STS_PAIR_W-1:0]   pair_re_r[LANES];
+  logic signed [STS_PAIR_W-1:0]   pair_im_r[LANES];
+  logic                           pair_odd_d_r;
+  logic        [  LANE_E_W-1:0]   pair_sq_r[LANES];
+  logic                           sq_odd_r;
+  logic        [  BEAT_E_W-1:0]   outer_energy;
+  logic        [STS_ENERGY_W-1:0] energy_even_r;
+  logic        [STS_ENERGY_W-1:0] energy_odd_r;
   logic        [STS_ENERGY_W-1:0] energy_r;
 
+  // Pair sums
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       cplx8_t older;
       older = (lane == 0) ? smp_prev_r : smp_r[lane-1];
-      if (!i_rst_n || !win_first_r[PAIR_SLOT-lane]) begin
+      if (!i_rst_n || i_start || !pair_in_r[lane]) begin
         pair_re_r[lane] <= '0;
         pair_im_r[lane] <= '0;
       end else begin
@@ -300,26 +320,49 @@ module mub_sts_corr
         pair_im_r[lane] <= STS_PAIR_W'(older.im) + STS_PAIR_W'(smp_r[lane].im);
       end
     end
+    pair_odd_d_r <= pair_odd_r;
   end
 
-  always_comb begin
-    beat_energy = '0;
+  // Squared magnitudes
+  always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      beat_energy = beat_energy + BEAT_E_W'(PAIR_SQ_W'(pair_re_r[lane] * pair_re_r[lane]))
-                                + BEAT_E_W'(PAIR_SQ_W'(pair_im_r[lane] * pair_im_r[lane]));
+      if (!i_rst_n || i_start) begin
+        pair_sq_r[lane] <= '0;
+      end else begin
+        pair_sq_r[lane] <= LANE_E_W'(PAIR_SQ_W'(pair_re_r[lane] * pair_re_r[lane]))
+                         + LANE_E_W'(PAIR_SQ_W'(pair_im_r[lane] * pair_im_r[lane]));
+      end
+    end
+    sq_odd_r <= pair_odd_d_r;
+  end
+
+  // Parity sums
+  assign outer_energy = BEAT_E_W'(pair_sq_r[0]) + BEAT_E_W'(pair_sq_r[LANES-1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      energy_even_r <= '0;
+      energy_odd_r  <= '0;
+    end else if (sq_odd_r) begin
+      energy_even_r <= energy_even_r + STS_ENERGY_W'(pair_sq_r[1]);
+      energy_odd_r  <= energy_odd_r + STS_ENERGY_W'(outer_energy);
+    end else begin
+      energy_even_r <= energy_even_r + STS_ENERGY_W'(outer_energy);
+      energy_odd_r  <= energy_odd_r + STS_ENERGY_W'(pair_sq_r[1]);
     end
   end
 
+  // Larger parity
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       energy_r <= '0;
     end else begin
-      energy_r <= energy_r + STS_ENERGY_W'(beat_energy);
+      energy_r <= (energy_odd_r > energy_even_r) ? energy_odd_r : energy_even_r;
     end
   end
 
   assign o_energy = energy_r;
-  assign o_done   = done_r;
+  assign o_done   = done_r[2];
 
   // ===========================================================================
   // Assertions
@@ -338,7 +381,7 @@ module mub_sts_corr
   rotate_when_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rotate |-> (state_r == C_IDLE));
 
-  pair_starts_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_first_r[PAIR_SLOT] |-> win_en_r[PAIR_SLOT]);
+  pairs_have_samples_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pair_in != '0) |-> i_smp.valid);
 
 endmodule

@@ -12,10 +12,17 @@ receiver will use, and writes case.txt (key=value, decimal, with key and v
 as 32 hex digits) and expect.txt (one line per lag: re and im of A[t]).
 With --wrong-key the receiver's key differs from the sender's in one bit.
 With --null-pairs samples.txt is rewritten so that the two samples of every
-chip cancel at lag zero (+40 c, -40 c), which leaves the energy at zero
-while the neighbouring lags hold the sequence. With --early N samples.txt
+chip cancel at lag zero (+40 c, -40 c), which leaves every lag-zero pair
+sum at zero while the odd lags hold the sequence. With --early N samples.txt
 is recorded again from the model with a second, earlier path N samples
 ahead of the frame's own, --early-db below it, at --snr per sample.
+
+Two forms of an attack without the key replace samples.txt as well.
+--cancel-pairs sends b_k on the first and -b_k on the second sample of
+every chip (b_k a random sign at one random phase) with noise 20 dB below,
+so every pair sum at lag zero holds only noise and those of the odd lags
+are large. --gap-energy puts random samples only into the 56 samples
+before each segment's chips, which only the early lags read.
 """
 
 import argparse
@@ -37,6 +44,12 @@ INDEX_MOD = 1 << 34
 DRIFT_LIMIT = (1 << 23) - 1
 FP_LIMIT = 3584
 NULL_PAIR_LEVEL = 40
+
+# Attack samples: level per rail and the noise below it
+ATTACK_LEVEL = 80
+ATTACK_NOISE_DB = 20
+GAP_SAMPLES = 56
+RAIL_LIMIT = 127
 
 # Recording as in sts_model_vectors.py rx: ADC gain, limits and rail units
 RECORD_LEAD = 64
@@ -73,6 +86,37 @@ def two_path_record(frame, key, v, n_seg, early, early_db, snr_db, rng):
     return rails[0] + 1j * rails[1]
 
 
+def rail_samples(values):
+    """Rounded and limited to the 8-bit rails."""
+    return (np.clip(np.rint(values.real), -RAIL_LIMIT, RAIL_LIMIT)
+            + 1j * np.clip(np.rint(values.imag), -RAIL_LIMIT, RAIL_LIMIT))
+
+
+def cancel_pair_record(length, starts, rng):
+    """b_k and -b_k on the two samples of every chip, with noise."""
+    noise = ATTACK_LEVEL * 10 ** (-ATTACK_NOISE_DB / 20) / np.sqrt(2)
+    samples = noise * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
+    level = ATTACK_LEVEL * np.exp(1j * rng.uniform(0, 2 * np.pi))
+    signs = rng.choice([-1.0, 1.0], len(starts))
+    samples[starts] += level * signs
+    samples[starts + 1] -= level * signs
+    return rail_samples(samples)
+
+
+def gap_record(length, segment_starts, rng):
+    """Random samples in the 56 samples before each segment's chips only."""
+    samples = np.zeros(length, dtype=np.complex128)
+    for start in segment_starts:
+        gap = np.arange(start - GAP_SAMPLES, start)
+        samples[gap] = ATTACK_LEVEL * (rng.choice([-1.0, 1.0], GAP_SAMPLES)
+                                       + 1j * rng.choice([-1.0, 1.0], GAP_SAMPLES))
+    return samples
+
+
+def write_samples(path, samples):
+    path.write_text("".join(f"{int(s.real)} {int(s.imag)}\n" for s in samples))
+
+
 def parse_arguments(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--vec", type=Path, required=True, help="folder of the rx vectors")
@@ -88,6 +132,8 @@ def parse_arguments(argv):
     parser.add_argument("--not-ok", action="store_true", help="counter value not usable")
     parser.add_argument("--wrong-key", action="store_true")
     parser.add_argument("--null-pairs", action="store_true")
+    parser.add_argument("--cancel-pairs", action="store_true")
+    parser.add_argument("--gap-energy", action="store_true")
     parser.add_argument("--early", type=float, help="early path, samples ahead")
     parser.add_argument("--early-db", type=float, default=-6.0, help="early path level")
     parser.add_argument("--snr", type=float, help="with --early: SNR per sample in dB")
@@ -112,15 +158,21 @@ def main(argv=None):
     chips = sts.chips(rx_key, v, n_seg)
     if args.early is not None:
         samples = two_path_record(frame, key, v, n_seg, args.early, args.early_db, args.snr, rng)
-        (args.vec / "samples.txt").write_text("".join(
-            f"{int(s.real)} {int(s.imag)}\n" for s in samples))
+        write_samples(args.vec / "samples.txt", samples)
     if args.null_pairs:
         starts = sts_chip_indices(sfd_model, n_seg, len(chips) // n_seg)
         samples = np.zeros(len(samples), dtype=np.complex128)
         samples[starts] = NULL_PAIR_LEVEL * chips
         samples[starts + 1] = -NULL_PAIR_LEVEL * chips
-        (args.vec / "samples.txt").write_text("".join(
-            f"{int(s.real)} {int(s.imag)}\n" for s in samples))
+        write_samples(args.vec / "samples.txt", samples)
+    if args.cancel_pairs:
+        starts = sts_chip_indices(sfd_model, n_seg, len(chips) // n_seg)
+        samples = cancel_pair_record(len(samples), starts, rng)
+        write_samples(args.vec / "samples.txt", samples)
+    if args.gap_energy:
+        segment_starts = sts_chip_indices(sfd_model, n_seg, 1)
+        samples = gap_record(len(samples), segment_starts, rng)
+        write_samples(args.vec / "samples.txt", samples)
     correlation, energy = sts_correlate(samples, sfd_model, chips, n_seg)
     result = sts_first_path(correlation, energy, thresh, floor)
 
