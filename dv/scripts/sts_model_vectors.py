@@ -20,6 +20,10 @@ attack a frame to play into a receiver: the STS frame delayed by --advance
        at sample 0, with the copy scaled by --copy-level (rounded to whole
        DAC units). The files are those of tx, with samples and sfd_offset
        of the early copy (the preamble's first path) and advance added.
+       --field pairs or gap replaces the STS segments by a signal that does
+       not follow the chips (field= is then added): pairs puts +b and -b on
+       the two samples of every chip, b = +-10 at random, and gap puts +-10
+       on the 56 samples before every segment's chips and nothing on them.
 rx     a received STS frame as derotated samples and the floating-point
        receiver's view of it. samples.txt holds one sample per line as
        "re im", 8-bit rails (four units per ADC step), the first line being
@@ -88,13 +92,39 @@ def write_tx(out, key, v, n_rep, code, lane=0):
     return frame
 
 
-def write_attack(out, key, v, n_rep, code, advance, copy_level=1.0):
-    """STS frame behind an early copy of its preamble and SFD; returns the StsFrame."""
+def sts_field(frame, form, rng, level):
+    """In-phase rail of the STS segments in place of the chips.
+
+    pairs puts +b and -b on the two samples of every chip (b = +-level at
+    random), so every lag-zero pair sum is zero. gap puts +-level on the 56
+    samples before every segment's chips and nothing on the chips.
+    """
+    rail = np.zeros(frame.num_samples - frame.sfd_offset, dtype=np.int64)
+    for segment in range(frame.n_seg):
+        x = frame.chip_start(segment) - frame.sfd_offset
+        values = level * rng.choice([-1, 1], 2048 if form == "pairs" else 56)
+        if form == "pairs":
+            rail[x:x + 4096:2] = values
+            rail[x + 1:x + 4096:2] = -values
+        else:
+            rail[x - 56:x] = values
+    return rail
+
+
+def write_attack(out, key, v, n_rep, code, advance, copy_level=1.0, form=None, rng=None,
+                 level=10):
+    """STS frame behind an early copy of its preamble and SFD; returns the StsFrame.
+
+    With form (pairs or gap, see sts_field) the frame's STS segments are
+    replaced by a signal that does not follow the chips.
+    """
     frame = write_tx(out, key, v, n_rep, code)
     out = Path(out)
     copy = np.rint(copy_level * frame.iq[:frame.sfd_offset]).astype(np.int64)
     iq = np.zeros((advance + frame.num_samples, 2), dtype=np.int64)
     iq[advance:] = frame.iq
+    if form is not None:
+        iq[advance + frame.sfd_offset:, 0] = sts_field(frame, form, rng, level)
     iq[:frame.sfd_offset] += copy
     if np.max(np.abs(iq)) > DAC_LIMIT:
         raise ValueError("the copy and the frame together pass the DAC range")
@@ -103,6 +133,8 @@ def write_attack(out, key, v, n_rep, code, advance, copy_level=1.0):
     lines = (out / "frame.txt").read_text().splitlines()
     lines = [f"samples={len(iq)}" if line.startswith("samples=") else line for line in lines]
     lines.append(f"advance={advance}")
+    if form is not None:
+        lines.append(f"field={form}")
     (out / "frame.txt").write_text("\n".join(lines) + "\n")
     return frame
 
@@ -212,6 +244,8 @@ def parse_arguments(argv):
                         help="attack: samples by which the copy leads the frame")
     parser.add_argument("--copy-level", type=float, default=1.0,
                         help="attack: amplitude of the copy against the frame")
+    parser.add_argument("--field", choices=("pairs", "gap"),
+                        help="attack: signal in place of the STS chips")
     parser.add_argument("--delay", type=float, default=3.25, help="rx: path delay, samples")
     parser.add_argument("--snr", type=float, help="rx: SNR per sample in dB, none when not given")
     parser.add_argument("--thresh", type=int, default=STS_THRESH_RESET,
@@ -245,7 +279,8 @@ def main(argv=None):
     if args.kind == "tx":
         write_tx(args.out, key, v, args.nrep, args.seg, args.lane)
     elif args.kind == "attack":
-        write_attack(args.out, key, v, args.nrep, args.seg, args.advance, args.copy_level)
+        write_attack(args.out, key, v, args.nrep, args.seg, args.advance, args.copy_level,
+                     args.field, rng)
     elif args.kind == "rx":
         write_rx(args.out, key, v, args.nrep, args.seg, args.delay, args.snr, rng, args.thresh,
                  args.floor)

@@ -963,6 +963,7 @@ module tb_top;
       "sts_regs":          test_sts_regs();
       "sts_fp_window":     test_sts_fp_window();
       "sts_reset":         test_sts_reset();
+      "sts_attack_field":  test_sts_attack_field();
       default:             fail($sformatf("unknown test '%s'", test_name));
     endcase
 

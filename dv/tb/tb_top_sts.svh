@@ -735,6 +735,47 @@
     end
   endtask
 
+  // Signals in place of the chips that a sender without the key can make,
+  // behind a half-level preamble copy 55 samples ahead: pairs that cancel in
+  // every lag-zero pair sum, and energy only in the 56 samples before the
+  // chips. Each frame must fail with no lag over the threshold, and the clean
+  // frame after them passes on the unchanged counter. Vectors: attack frames with a field, then the clean
+  // frame of the same counter.
+  task automatic test_sts_attack_field();
+    mub_tb_rx_pkt pkt;
+    logic [31:0]  ctr;
+    int           last;
+    sts_load_vecs();
+    last = sts_vecs.size() - 1;
+    if (last < 1 || sts_infos[last].advance != 0) begin
+      fail("field attack test needs attack frames and a clean frame");
+      return;
+    end
+    rx_take_channel();
+    sts_listen(sts_infos[0].key, sts_infos[0].v, sts_infos[0].code, sts_vecs[0].n_rep, 0);
+    foreach (sts_vecs[i]) begin
+      string label;
+      label = i == last ? "clean frame" : $sformatf("frame %0d without the chips", i);
+      if (sts_infos[i].v !== sts_infos[0].v) fail($sformatf("%s: another counter", label));
+      ctr = mac[1].sts_active.rx_v[31:0];
+      rx_wait_listen(label);
+      rx_source.pause(200);
+      rx_source.play(sts_vecs[i], 1.0);
+      while (!rx_source.idle()) @(posedge dev_a.clk);
+      sts_wait_packet(label, 20000, pkt);
+      if (pkt == null) continue;
+      if (i == last)
+        sts_check_packet(label, pkt, 1'b1,
+                         sts_true_time(rx_source.starts[$], sts_vecs[i].sfd_offset), ctr,
+                         sts_infos[i].n_seg);
+      else begin
+        // no lag may reach the threshold, because E bounds every lag's mean power
+        sts_check_packet(label, pkt, 1'b0, '0, ctr, sts_infos[i].n_seg, 1'b0);
+        if (pkt.flags()[FLAG_STS_FAIL]) cover_hit($sformatf("sts_attack_field_%0d", i));
+      end
+    end
+  endtask
+
   // A first path 60 samples ahead of a path 6 dB stronger, inside the
   // preamble's first-path window of 64 but beyond the STS lags, gives a
   // frame that must fail on FP_OFFSET (interface specification, 5.11.3).

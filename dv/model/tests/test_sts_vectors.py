@@ -192,3 +192,29 @@ def test_rx_result_against_unit_description(tmp_path, seed, snr, seg):
     assert expected is not None and result["found"] == "1"
     assert (int(result["first_lag"]), int(result["peak_lag"]), int(result["delta"]),
             int(result["quality"])) == expected
+
+
+@pytest.mark.parametrize("form", ["pairs", "gap"])
+def test_attack_field(tmp_path, form):
+    key = "2b7e151628aed2a6abf7158809cf4f3c"
+    assert sts_model_vectors.main(["attack", "--key", key, "--v", "0" * 32, "--seg", "1",
+                                   "--advance", "55", "--copy-level", "0.5", "--field", form,
+                                   "--out", str(tmp_path)]) == 0
+    info = read_frame(tmp_path / "frame.txt")
+    assert info["field"] == form and info["advance"] == "55"
+    frame = transmit_sts(bytes.fromhex(key), 0, 16, 2)
+    dac = np.loadtxt(tmp_path / "dac.txt", dtype=np.int64)
+    sfd = frame.sfd_offset
+    assert not dac[:, 1].any()
+    # the frame's preamble and SFD from sample 55, the half-level copy from 0
+    copy = np.concatenate([frame.iq[55:sfd, 0] // 2, np.zeros(55, dtype=np.int64)])
+    assert np.array_equal(dac[55:55 + sfd, 0], frame.iq[:sfd, 0] + copy)
+    for segment in range(2):
+        x = 55 + frame.chip_start(segment)
+        pairs = dac[x:x + 4096:2, 0] + dac[x + 1:x + 4096:2, 0]
+        if form == "pairs":
+            assert not pairs.any() and set(np.abs(dac[x:x + 4096, 0])) == {10}
+            assert not dac[x - 56:x, 0].any()
+        else:
+            assert not dac[x:x + 4096, 0].any()
+            assert set(np.abs(dac[x - 56:x, 0])) == {10}
