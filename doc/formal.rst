@@ -8,8 +8,8 @@ Mirabilite-UWB formal verification
 The proofs cover the control blocks whose faults simulation finds least
 easily: the transmit packet FIFO, the RX buffer and its stream output, the
 commit of the configuration banks, the APB4 port of the host with the
-wait states of the channel estimate readout, and the chip buffer of the STS
-generator. Each proof has its own folder
+wait states of the channel estimate readout, the chip buffer of the STS
+generator and the host's STS key and counter values. Each proof has its own folder
 below dv/formal with a SymbiYosys job. The tx_fifo and rx_buf folders also
 hold the harness modules, which the proofs tx_fifo_space, rx_buf_space,
 rx_stream and rx_close share, each selecting its own group of properties by
@@ -92,13 +92,17 @@ apb             mub_host                      k-induction, 4     PASS         3 
 host_cir        mub_host_regs                 k-induction, 10    PASS         3 s
 sts_gen         mub_sts_gen with              k-induction, 20    PASS         81 s
                 mub_sts_aes, free S-box
+host_sts        mub_host_bank, STS key and    k-induction, 6     PASS         44 s
+                counter values
 ==============  ============================  =================  ===========  ========
 
 The sts_gen figure is from one ``make formal-sts_gen`` run on a machine
 with a load average of about 12 on 8 cores. In the ``make ci`` run from a
 fresh clone of commit 4663e8d, with four job slots at a load average of 15
 to 23, all twelve proofs and the 23 SVA reruns passed again, and the
-formal step took 474 s of wall time and 284 processor seconds.
+formal step took 474 s of wall time and 284 processor seconds. host_sts
+landed after that run. Its figure is from one ``make formal-host_sts`` run
+from a fresh clone of commit 6f9855d, under a similar load.
 
 Every proof and SVA rerun passed again in the CI run (.ci/run) of commit
 92877fd, whose RTL is that of release 1.0, in 219 processor seconds. The
@@ -422,6 +426,33 @@ least 24 - 2r. With no block in flight and room for one, at least 24 chips
 are held. A depth of 20 clocks lets the search pass the whole lead, whose
 state after a start is fixed.
 
+3.11 STS key and counter values
+-------------------------------
+
+host_sts takes mub_host_bank alone. Every shadow value, written flag,
+commit input, frame flag, acquisition and counter advance is free within
+the host's own use of the bank:
+
+* the shadow STS_SEG code is at most 2;
+* a transmit advance comes one clock after a clock with the transmit key
+  ready, no application and no other transmit advance, at that clock's
+  STS_SEG;
+* a receive advance comes at most once for each acquisition that had the
+  receive key ready, with no application between, never in the clock of
+  an acquisition, and at the STS_SEG of that acquisition.
+
+A model ORs the written flags into the pending bank at a request (less
+those an application takes in the same clock), clears them at an
+application, loads the flagged values over an advance of the same clock,
+and follows the loaded state of the key and both counters as the
+interface specification, section 5.11.1, gives it. The properties are
+that the values, the flags and STS_READY equal the model's, that the ok
+bit of each generator's key equals STS_READY with room for the frame's
+blocks (V[31:0] + 16 N_seg at most FFFFFFFF, taken as a 33-bit sum), that
+a counter value changes only by its own load or advance and the key only
+by its load, and that an advance never wraps V[31:0] nor changes
+V[127:32].
+
 4 Known failures
 ================
 
@@ -436,12 +467,13 @@ RTL makes the proof fail (section 6).
 
 Every property above that can be written without the harness's model is
 also a concurrent assertion, either in the RTL or in a checker bound into
-the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 23 unit test
+the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 25 unit test
 runs of the transmit path, the receive back end, the host and the STS
 generator with the checkers bound in. The 16 runs of the first three
-passed in the simulator in the run of section 3.1, and all 23 passed in one
-``make formal-sva`` run after the generator's checker was added. The
-correspondence is given in the following table.
+passed in the simulator in the run of section 3.1, all 23 but sva_host_sts
+in the CI run of commit 4663e8d, and the two runs of sva_host_sts in the
+run that gave its proof's figure. The correspondence is given in the
+following table.
 
 ==============  =============================================================
 Proof           Concurrent assertions
@@ -475,6 +507,9 @@ sts_gen         f_chip_order_first, f_chip_order_second, f_counter_order,
                 and in the RTL a_done_has_room, a_held_bound,
                 a_empty_cur_empty_next, a_count_range,
                 a_no_underrun_after_lead
+host_sts        f_sts_request, f_sts_flags_taken, f_sts_flags_kept,
+                f_sts_key, f_sts_tx_v, f_sts_rx_v, f_sts_no_wrap,
+                f_sts_loaded, f_sts_ready, f_sts_ok
 ==============  =============================================================
 
 In simulation the order is checked on every chip. The STS checker keeps
@@ -549,6 +584,13 @@ sts_gen         UNKNOWN      a block started only when none is held
 The last two faults show first when the first block has been taken, beyond
 the 20 clocks of the base case, so the induction step fails instead (on the
 held bound and on the refill margin).
+
+host_sts failed in its base case on each of four faulty copies of
+mub_host_bank: an advance taking precedence over a load of the same clock,
+the receive counter's written flag not ORed into the pending bank, the
+receive counter's loaded state kept over a key load, and a room check one
+group of blocks short. f_sts_tx_v failed in sva_host_sts on the first of
+these copies.
 
 The bound checkers of section 5 were checked the same way. A checker
 asserting that TREADY is always low failed in sva_tx_lengths, and
