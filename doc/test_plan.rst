@@ -324,14 +324,17 @@ top_model_check              CRC-32 check value, normal draws, pulse         Tes
                              carrier offset, noise power, amplifier and
                              ADC
 top_sts_link                 Three STS frames of one session from A to B     Design review, S5                sts_tx_seg_0,
-                             with one segment at 20 dB, 20 ppm apart. Every                                   sts_pass_seg_1,
-                             packet is trailer-only with STS_FAIL clear,                                      sts_rx_antenna_0
-                             STS_DIFF within the timestamp check's
+                             with one segment at 20 dB, 20 ppm apart, the                                     sts_pass_seg_1,
+                             last one started with TX_START_AT and its SFD                                    sts_rx_antenna_0,
+                             reference checked against the programmed time.                                   sts_tx_delayed
+                             Every packet is trailer-only with STS_FAIL
+                             clear, STS_DIFF within the timestamp check's
                              half-sample slack, RX_STS and RX_STS_CTR
                              loaded and both counters advanced
-top_sts_link_port1           The same with four segments at 0 dB, B on       Design review, S6                sts_tx_seg_2,
-                             antenna port 1, 40 ppm apart                                                     sts_pass_seg_4,
-                                                                                                              sts_rx_antenna_1
+top_sts_link_port1           The same with four segments at 0 dB, both       Design review, S6                sts_tx_seg_2,
+                             devices on antenna port 1, 40 ppm apart                                          sts_pass_seg_4,
+                                                                                                              sts_rx_antenna_1,
+                                                                                                              sts_tx_delayed
 top_sts_link_low_snr         The same with two segments at -5 dB, the first  Secure ranging, multipath        sts_tx_seg_1,
                              path 6 dB below and 10 ns ahead of the                                           sts_pass_seg_2
                              strongest
@@ -362,8 +365,20 @@ top_sts_then_data            A late STS start gives LATE with zero octets    Des
                              before both
 top_sts_attack               An early copy of the preamble and SFD alone, 4  Secure ranging, early copy       sts_attack_flagged,
                              samples ahead of the frame, sets STS_FAIL with                                   sts_fail, sts_fail_tol,
-                             STS_DIFF near the copy's lead, and the frame                                     sts_pass_seg_2
-                             without the copy then passes
+                             STS_DIFF near the copy's lead, the frame                                         sts_attack_strong_copy,
+                             without the copy then passes, and a copy twice                                   sts_pass_seg_2
+                             as strong 12 samples ahead fails too
+top_sts_attack_field         Cancelling chip pairs, then energy in the gaps  Secure ranging, early copy       sts_attack_field_0,
+                             alone, in place of the STS chips, each behind                                    sts_attack_field_1,
+                             a half-level preamble copy 55 samples ahead,                                     sts_pass_seg_1
+                             must fail, then a clean frame passes. A known
+                             issue until the STS energy reference is
+                             changed
+top_sts_fp_window            A first path 60 samples ahead of a path 6 dB    Design review, S8                sts_fail_fp_offset
+                             stronger, beyond the STS lags, with FP_WINDOW
+                             64, fails on the first-path offset
+top_sts_reset                A reset of B, then of A, inside the STS, each   Requirements, reset under        sts_reset_rx, sts_reset_tx,
+                             followed by a good frame                        traffic                          sts_pass_seg_2
 top_sts_regs                 Reset values of the STS registers, the key      Design review, S11 and S13       sts_seg_3_refused,
                              reading zero, STS_SEG 3 refused with no                                          sts_ready
                              change, and STS_READY with a start refused
@@ -391,7 +406,9 @@ and the channel's own inter-chip interference allow.
 
 No STS_FAIL point stands for an invalid preamble timestamp, because no
 test makes the timestamp invalid on purpose, so that cause of STS_FAIL is
-not checked at the top level.
+not checked at the top level. top_sts_attack_field carries a known issue,
+because its first seed fails on the correlator's present energy reference,
+which a signal in place of the STS chips can satisfy.
 
 The following items are not yet checked in this list.
 
