@@ -407,8 +407,9 @@ and the channel's own inter-chip interference allow.
 No STS_FAIL point stands for an invalid preamble timestamp, because no
 test makes the timestamp invalid on purpose, so that cause of STS_FAIL is
 not checked at the top level. top_sts_attack_field carries a known issue,
-because its first seed fails on the correlator's present energy reference,
-which a signal in place of the STS chips can satisfy.
+because on its first seed a signal sent in place of the STS chips cancels
+the correlator's present energy reference, and the frame passes without
+the key.
 
 The following items are not yet checked in this list.
 
