@@ -126,8 +126,8 @@ chip from the generator and odd ones repeat it, so the unit takes 0 to 2
 chips per clock. The energy adds the squared pair sums of the three
 pairs that end on the lanes of a clock (lane 0 pairs with lane 2 of the
 clock before) into two 30-bit sums, one for each pair parity, while the
-pair start lies in the range of section 4.1, and E is the larger of the
-two at the end of the frame.
+pair start lies in the range of section 4.1. The pair sums, their squares,
+the parity sums and the larger of the two take one pipeline stage each.
 
 5 First path and result
 =======================
@@ -261,14 +261,15 @@ AES block, start to o_done                   11
 AES blocks back to back                      one every 10
 Generator, i_start to the first chips        13
 Generator, i_start to two chips every clock  16 (LEAD_CLOCKS)
-Last needed sample to sts_res.valid          148 or 149, later when ts is
+Last needed sample to sts_res.valid          150 or 151, later when ts is
                                              late
 ===========================================  ==============================
 
-The latency of the result was read from the 39 runs of ``make test-sim
-TESTS=unit_sts``, all of which passed. In the 19 runs that report it, the
-result came 148 or 149 clocks after the last needed sample, and 156 in
-sts_rx_late_ts, where ts arrives after the correlation.
+The latency of the result was read from the 50 runs of make test-sim
+TESTS=unit_sts on a clean copy of commit 7329b62, all of which passed. In
+the 30 runs that report it, the result came 150 or 151 clocks after the
+last needed sample, and 156 in sts_rx_late_ts, where ts arrives after the
+correlation.
 
 STS_CTRL is sampled in the clock in which smp carries sample
 sfd_idx + 5120 N_seg + 6, the last sample of the frame that any lag
