@@ -501,6 +501,7 @@ says so.
        (mub_sts description, section 4.1). It bounds the mean power of
        every lag whatever the signal, so such a frame fails except by
        chance.
-     - Not yet written: a top-level attack with cancelling pairs and one
-       with energy in the gap, and receive unit cases of both. The
-       receive RTL and the reference model do not yet follow the fix.
+     - sts_rx_cancel_pairs, sts_rx_gap_energy, top_sts_attack_field
+       (both forms behind a copy 55 samples ahead), and
+       test_signals_off_the_chips_find_no_path of the reference model's
+       test_sts_rx.py
