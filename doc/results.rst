@@ -56,11 +56,11 @@ Target                       Limit    Measured  Make target          Frames  Met
 ===========================  =======  ========  ===================  ======  ===
 Timestamp RMS, one path      100 ps   46.3 ps   target-ts            300     yes
 Timestamp p95, multipath     300 ps   210.5 ps  target-ts-multipath  300     yes
-BER 1e-3, QPSK, RTL loss     0.5 dB   0.01 dB   target-ber           288     yes
-BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.07 dB   target-ber           288     yes
-BER QPSK, A +20, B -20 ppm   0.5 dB   0.09 dB   target-ber-offset    128     yes
-BER 16-QAM, A +20, B -20     0.5 dB   0.10 dB   target-ber-offset    160     yes
-BER QPSK, A -20, B +20 ppm   0.5 dB   0.08 dB   target-ber-offset    128     yes
+BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB   target-ber           288     yes
+BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB   target-ber           288     yes
+BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB   target-ber-offset    128     yes
+BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB   target-ber-offset    160     yes
+BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB   target-ber-offset    128     yes
 ===========================  =======  ========  ===================  ======  ===
 
 The timestamp figures were measured on 2026-12-20 from 19:03 to 19:18 UTC
@@ -70,10 +70,16 @@ of the release commit 70d2620, and tb_targets and the timestamp targets
 did not change between the two. Both runs gave the same figures, except
 one frame at 0, 0 ppm that was not delivered on 82e2a46 (section 3.3). On
 both commits make target-ts-multipath reports failed runs, because three
-of its frames carry a SHORT_EST flag (section 3.2). All BER figures were
-measured from 20:00 to 20:44 UTC on a clone of commit 70d2620 (rtl tree
-5dbc5c1), the frozen RTL (section 4). The machine was shared with other
-runs, so the wall-clock times are long.
+of its frames carry a SHORT_EST flag (section 3.2). The BER figures were
+measured from 22:51 to 23:55 UTC on a clone of commit 2f53331 (rtl tree
+56aa810), whose rake takes its pilot sum from three of the four pilots
+(section 5.3). On the frozen RTL of commit 70d2620 (rtl tree 5dbc5c1),
+from 20:00 to 20:44 UTC, they were 0.01, 0.07, 0.09, 0.10 and 0.08 dB
+(section 4). The timestamp targets were not measured again on 2f53331.
+Its change is in the rake alone, which neither the estimate nor the
+first-path unit reads, but a frame whose header the rake loses is not
+timed. The machine was shared with other runs, so the wall-clock times
+are long.
 
 3 Timestamp error
 =================
@@ -310,31 +316,37 @@ and the unwrapped carrier within 2e-5 radian per sample.
 4.3 Results
 -----------
 
-The run (make target-ber) was made from 20:09 to 20:41 UTC on a clone of
-commit 70d2620 (rtl tree 5dbc5c1, the frozen RTL), with 3 simulations and
-then 3 float decodes in parallel. All 72 runs passed, and every frame of
-both receivers was delivered with a good header. The amplifier gain was
-still from the first estimate pair to the end of every frame. The points
-are given in the following table. The last column is the float receiver
-on the same samples with the noise raised by 0.5 dB.
+The run (make target-ber) was made from 22:51 to 23:26 UTC on a clone of
+commit 2f53331 (rtl tree 56aa810), whose rake takes its pilot sum from
+pilots 4, 8 and 12 (rake unit description, section 5.1), with 3
+simulations and then 3 float decodes in parallel on a machine shared with
+other runs. All 72 runs passed, and every frame of both receivers was
+delivered with a good header. The amplifier gain was still from the first
+estimate pair to the end of every frame. The points are given in the
+following table, with the RTL errors of the frozen RTL (commit 70d2620,
+rtl tree 5dbc5c1, run from 20:09 to 20:41 UTC) for comparison. The float
+receiver's counts were those of that run at every point. The last column
+is the float receiver on the same samples with the noise raised by
+0.5 dB.
 
-=======  ======  ======  ========  ======  ========  ==============
-Mapping  Eb/N0   RTL     RTL BER   Float   Float     Float errors,
-                 errors            errors  BER       noise +0.5 dB
-=======  ======  ======  ========  ======  ========  ==============
-QPSK     6.5     3,549   6.16e-3   3,446   5.98e-3   5,174
-QPSK     7.0     2,245   3.90e-3   2,218   3.85e-3   3,313
-QPSK     7.5     1,416   2.46e-3   1,385   2.40e-3   2,219
-QPSK     8.0     780     1.35e-3   803     1.39e-3   1,350
-QPSK     8.5     448     7.78e-4   429     7.45e-4   782
-QPSK     9.0     268     4.65e-4   271     4.70e-4   490
-16-QAM   10.5    3,242   5.63e-3   3,008   5.22e-3   4,175
-16-QAM   11.0    2,140   3.72e-3   1,990   3.45e-3   2,974
-16-QAM   11.5    1,421   2.47e-3   1,313   2.28e-3   2,011
-16-QAM   12.0    858     1.49e-3   763     1.32e-3   1,277
-16-QAM   12.5    664     1.15e-3   606     1.05e-3   878
-16-QAM   13.0    332     5.76e-4   292     5.07e-4   503
-=======  ======  ======  ========  ======  ========  ==============
+=======  ======  ======  ========  ========  ======  ========  ==============
+Mapping  Eb/N0   RTL     RTL BER   RTL       Float   Float     Float errors,
+                 errors            errors,   errors  BER       noise +0.5 dB
+                                   70d2620
+=======  ======  ======  ========  ========  ======  ========  ==============
+QPSK     6.5     3,637   6.31e-3   3,549     3,446   5.98e-3   5,174
+QPSK     7.0     2,315   4.02e-3   2,245     2,218   3.85e-3   3,313
+QPSK     7.5     1,471   2.55e-3   1,416     1,385   2.40e-3   2,219
+QPSK     8.0     841     1.46e-3   780       803     1.39e-3   1,350
+QPSK     8.5     464     8.06e-4   448       429     7.45e-4   782
+QPSK     9.0     268     4.65e-4   268       271     4.70e-4   490
+16-QAM   10.5    3,288   5.71e-3   3,242     3,008   5.22e-3   4,175
+16-QAM   11.0    2,179   3.78e-3   2,140     1,990   3.45e-3   2,974
+16-QAM   11.5    1,449   2.52e-3   1,421     1,313   2.28e-3   2,011
+16-QAM   12.0    843     1.46e-3   858       763     1.32e-3   1,277
+16-QAM   12.5    685     1.19e-3   664       606     1.05e-3   878
+16-QAM   13.0    326     5.66e-4   332       292     5.07e-4   503
+=======  ======  ======  ========  ========  ======  ========  ==============
 
 The points at a BER of 1e-3 and the outcome are given in the following
 table.
@@ -342,13 +354,17 @@ table.
 =======  ========  ========  ==========  ===================  ===
 Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
 =======  ========  ========  ==========  ===================  ===
-QPSK     8.26 dB   8.27 dB   +0.01 dB    -0.02 to +0.03 dB    yes
-16-QAM   12.53 dB  12.60 dB  +0.07 dB    +0.04 to +0.10 dB    yes
+QPSK     8.26 dB   8.32 dB   +0.05 dB    +0.03 to +0.08 dB    yes
+16-QAM   12.53 dB  12.62 dB  +0.08 dB    +0.06 to +0.12 dB    yes
 =======  ========  ========  ==========  ===================  ===
 
 Both mappings meet the target. At every point the RTL also made fewer bit
-errors than the float receiver with the noise raised by 0.5 dB. The
-16-QAM curves of both receivers flatten between 12 and 12.5 dB, so its
+errors than the float receiver with the noise raised by 0.5 dB. On the
+frozen RTL the losses were +0.01 dB (QPSK) and +0.07 dB (16-QAM), with
+intervals of -0.02 to +0.03 dB and +0.04 to +0.10 dB. With the three-pilot sum
+the RTL made up to 8 % more errors at the QPSK points and up to 3 % more
+at the 16-QAM points, where two points also had fewer. The 16-QAM
+curves of both receivers flatten between 12 and 12.5 dB, so its
 interpolated points depend more on the point spacing than the QPSK ones.
 An earlier run on the working tree at commit 90adc78, with the float
 receiver before its carrier unwrapping and drift steps, gave +0.00 dB
@@ -379,36 +395,38 @@ Scoring                   dv/scripts/ber_compare.py --conditions
                           qpsk:20:-20,16qam:20:-20,qpsk:-20:20
 ========================  =================================================
 
-The run (make target-ber-offset) was made from 20:00 to 20:44 UTC on a
-clone of commit 70d2620 (rtl tree 5dbc5c1, the frozen RTL), with 3
-simulations and then 3 float decodes in parallel. A first run on commit
-73f881c (rake unit as in 94d74e3), from 18:41 to 19:24 UTC, gave the same
-ADC records and the same counts at every point. All 52 runs passed,
-every frame of both receivers was delivered with a good header, and the
-amplifier gain was still from the first estimate pair to the end of every
-frame. The float receiver found the drift between the devices within
+The run (make target-ber-offset) was made from 23:26 to 23:55 UTC on a
+clone of commit 2f53331 (rtl tree 56aa810), with 3 simulations and then 3
+float decodes in parallel on a machine shared with other runs. All 52
+runs passed, every frame of both receivers was delivered with a good
+header, and the amplifier gain was still from the first estimate pair to
+the end of every frame. The float receiver's counts were those of the
+run on the frozen RTL (commit 70d2620, rtl tree 5dbc5c1, from 20:00 to
+20:44 UTC) at every point. It found the drift between the devices within
 0.1 ppm of 40 ppm on every frame. The points are given in the following
-table, whose last column is the float receiver on the same samples with
-the noise raised by 0.5 dB.
+table, with the RTL errors of the frozen RTL for comparison. The last
+column is the float receiver on the same samples with the noise raised by
+0.5 dB.
 
-=======  =======  ======  ======  ========  ======  ========  ==============
-A, B     Mapping  Eb/N0   RTL     RTL BER   Float   Float     Float errors,
-(ppm)                     errors            errors  BER       noise +0.5 dB
-=======  =======  ======  ======  ========  ======  ========  ==============
-+20,-20  QPSK     7.5     1,040   2.71e-3   966     2.52e-3   1,592
-+20,-20  QPSK     8.0     601     1.57e-3   537     1.40e-3   898
-+20,-20  QPSK     8.5     329     8.57e-4   294     7.66e-4   520
-+20,-20  QPSK     9.0     181     4.71e-4   160     4.17e-4   319
-+20,-20  16-QAM   11.5    951     2.48e-3   845     2.20e-3   1,312
-+20,-20  16-QAM   12.0    631     1.64e-3   537     1.40e-3   795
-+20,-20  16-QAM   12.5    341     8.88e-4   311     8.10e-4   496
-+20,-20  16-QAM   13.0    264     6.87e-4   245     6.38e-4   371
-+20,-20  16-QAM   13.5    118     3.07e-4   95      2.47e-4   179
--20,+20  QPSK     7.5     969     2.52e-3   892     2.32e-3   1,492
--20,+20  QPSK     8.0     554     1.44e-3   491     1.28e-3   835
--20,+20  QPSK     8.5     323     8.41e-4   304     7.92e-4   511
--20,+20  QPSK     9.0     162     4.22e-4   149     3.88e-4   282
-=======  =======  ======  ======  ========  ======  ========  ==============
+=======  =======  ======  ======  ========  ========  ======  ========  ==============
+A, B     Mapping  Eb/N0   RTL     RTL BER   RTL       Float   Float     Float errors,
+(ppm)                     errors            errors,   errors  BER       noise +0.5 dB
+                                            70d2620
+=======  =======  ======  ======  ========  ========  ======  ========  ==============
++20,-20  QPSK     7.5     1,075   2.80e-3   1,040     966     2.52e-3   1,592
++20,-20  QPSK     8.0     635     1.65e-3   601       537     1.40e-3   898
++20,-20  QPSK     8.5     348     9.06e-4   329       294     7.66e-4   520
++20,-20  QPSK     9.0     201     5.23e-4   181       160     4.17e-4   319
++20,-20  16-QAM   11.5    971     2.53e-3   951       845     2.20e-3   1,312
++20,-20  16-QAM   12.0    639     1.66e-3   631       537     1.40e-3   795
++20,-20  16-QAM   12.5    373     9.71e-4   341       311     8.10e-4   496
++20,-20  16-QAM   13.0    279     7.27e-4   264       245     6.38e-4   371
++20,-20  16-QAM   13.5    131     3.41e-4   118       95      2.47e-4   179
+-20,+20  QPSK     7.5     1,005   2.62e-3   969       892     2.32e-3   1,492
+-20,+20  QPSK     8.0     565     1.47e-3   554       491     1.28e-3   835
+-20,+20  QPSK     8.5     347     9.04e-4   323       304     7.92e-4   511
+-20,+20  QPSK     9.0     176     4.58e-4   162       149     3.88e-4   282
+=======  =======  ======  ======  ========  ========  ======  ========  ==============
 
 The points at a BER of 1e-3 and the outcome are given in the following
 table.
@@ -417,15 +435,17 @@ table.
 A, B     Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
 (ppm)
 =======  =======  ========  ========  ==========  ===================  ===
-+20,-20  QPSK     8.28 dB   8.37 dB   +0.09 dB    +0.06 to +0.14 dB    yes
-+20,-20  16-QAM   12.31 dB  12.40 dB  +0.10 dB    +0.05 to +0.15 dB    yes
--20,+20  QPSK     8.26 dB   8.34 dB   +0.08 dB    +0.04 to +0.13 dB    yes
++20,-20  QPSK     8.28 dB   8.42 dB   +0.14 dB    +0.10 to +0.19 dB    yes
++20,-20  16-QAM   12.31 dB  12.47 dB  +0.17 dB    +0.11 to +0.25 dB    yes
+-20,+20  QPSK     8.26 dB   8.40 dB   +0.14 dB    +0.09 to +0.22 dB    yes
 =======  =======  ========  ========  ==========  ===================  ===
 
-All three rows meet the target at the first attempt, and at every point
-the RTL made fewer bit errors than the float receiver with the noise
-raised by 0.5 dB. The float receiver's crossings lie within 0.15 dB of
-its 0 ppm crossings of section 4.3, so its drift tracking costs it no
+All three rows meet the target, and at every point the RTL made fewer bit
+errors than the float receiver with the noise raised by 0.5 dB. On the
+frozen RTL the losses were +0.09, +0.10 and +0.08 dB. The three-pilot sum
+raised the RTL's errors at every point, by 1 to 11 %, and the losses by
+0.05 to 0.07 dB. The float receiver's crossings lie within 0.15 dB of its
+0 ppm crossings of section 4.3, so its drift tracking costs it no
 measurable loss. 416 frames were decoded by each receiver, 32 per point,
 which puts 200 to 1,000 bit errors into the points around 1e-3.
 
@@ -488,7 +508,8 @@ Reference model, DAC samples        0       0                   0 to 2.8e-3
 ==================================  ======  ==================  ==================
 
 Both receivers fail 9 frames and the RTL alone 8. Every failure is a CRC-32
-error with one to four wrong payload bits, and no header was lost. The float receiver's decode of every frame was the same as on the earlier
+error with one to four wrong payload bits, and no header was lost. The
+float receiver's decode of every frame was the same as on the earlier
 RTL, because the ADC records were.
 
 The earlier runs are given in the following table. On commit 34f9121 (rake
@@ -540,13 +561,32 @@ and 12, as the rake now does. It also computes the front end from the ADC
 samples and the recorded NCO phases and DC estimates, which must give the
 recorded output bit for bit, and decodes it with a 9-bit output (limit 255
 at four units per ADC step) and a 10-bit output (limit 511 at eight units
-per ADC step). The run was made from @FESTART@ to @FEEND@ UTC on a clone
-of commit e2d3fb5 (rtl tree as in @FETREE@). Its counts of failed frames
-are given in the following table.
+per ADC step). The run was made from 22:26 to 23:41 UTC on a clone of
+commit e2d3fb5 (rtl tree bd30340, which adds the STS units to 2f53331 and
+keeps the rake closed for STS frames), one simulation and then one decode
+at a time. Its 330 frames gave the counts of failed frames in the
+following table.
 
-@FETABLE@
+=====================================  ======
+Receiver and input                     Failed
+=====================================  ======
+RTL                                    9
+Float receiver, ADC samples            2
+Float receiver, front-end output       9
+Float receiver, 9-bit front end        2
+Float receiver, 10-bit front end       1
+=====================================  ======
 
-@FETEXT@
+The float receiver fails from the front-end output exactly the 9 frames
+that the RTL fails, 7 of which it decodes from the ADC samples. The 9-bit
+and the 10-bit front ends decode all 7, and neither fails a frame that
+the ADC samples do not. The RTL failed the same frames in these runs as in
+target-rate5 on 2f53331. On pilots 4, 8 and 12 the float receiver also
+fails frame 29 of seed 10031 from the ADC samples, which it decodes with
+all four pilots (section 5.2). The front end's output therefore accounts
+for the whole of the RTL's excess in these runs. The last 20 or so ADC
+samples of each record, after the next frame's reset, have no front-end
+sample and were taken as zero (6,699 in all).
 
 The rake adds little of its own. In a probe of seed 10001 outside the
 make targets, on the earlier RTL, the rake's symbols differed from the

@@ -203,8 +203,9 @@ the interpolated weights leave no step and lose 0.03 dB (0.06 dB).
 5.1 Phase loop
 --------------
 
-The pilot sum of a released block is P = c[0] - c[4] + c[8] - c[12]. A
-CORDIC of 15 iterations gives its angle in 2^-16 cycles and its magnitude.
+The pilot sum of a released block is P = -c[4] + c[8] - c[12], from three
+of the four pilots. A CORDIC of 15 iterations gives its angle in 2^-16
+cycles and its magnitude.
 The loop predicts the phase theta of each block. With e the pilot angle
 less theta, the block is turned back by theta + Kp e, the frequency state
 F (2^-24 cycles per block) gains Ki e, and the next prediction is theta +
@@ -220,6 +221,22 @@ from 17                1/4       1/32
 
 The data symbols are then rotated by a complex multiply with the cosine
 and sine from a second CORDIC pass (2^14 scale).
+
+Pilot 0 is left out because it sits on Hadamard column 0, the only column
+whose entries do not sum to zero. A constant offset d on the samples
+therefore despreads onto position 0 alone, as 16 d per finger, and the
+other three pilots cancel it. The front end's DC estimate is such an
+offset. It follows the preamble, whose mean over a pair is 1/32 of its
+amplitude, and is held from the first estimate pair to the end of the
+frame. At rate code 5 this put pilot 0 5.0 % below the data gain and
+sym.amp, taken from all four pilots, 1.2 % low, which moved the 64-QAM
+decisions enough to fail frames (measured results, section 5). The offset
+could instead be kept out of the estimate in the front end, but that needs
+acquisition to hold the loop before the preamble arrives, and it would
+still leave on pilot 0 the estimate's own error and any offset that
+changes after the hold. The three-pilot sum covers every such source. It
+has 1.25 dB less pilot energy per block, which raised the RTL's losses at
+the BER targets by 0.01 to 0.07 dB (measured results, section 4).
 
 5.2 Amplitude
 -------------
@@ -241,7 +258,7 @@ The unit therefore forms the amplitude as
 where L is the position of the leading one of the first block's root, so
 that g lies between 1 and 2 on the first block and follows every later
 block's weights at once. The ratio k is smoothed over blocks from the mean
-pilot magnitude m, a quarter of the magnitude of P, as k + (m - k g) u,
+pilot magnitude m, a third of the magnitude of P, as k + (m - k g) u,
 with u a quarter, or 3/16 when the first block's g is 1.5 or more, so that
 the loop gain u g stays between 1/4 and 3/8. The first block's amplitude
 is m itself, and its k is solved by twelve steps of k + (m - k g) / 2 in
@@ -532,7 +549,23 @@ slip_gain           Gaussian channel, three paths, 0.3 sample past the grid,
                     against the combining model
 slip_gain_repeat    as slip_gain, 0.7 sample past the grid, -40 ppm, at least
                     four repeats
+dc_offset           one path, +40 ppm, 5 degrees per block, an offset of
+                    (2.0, -1.5) front-end units on every sample (a tenth of a
+                    pilot sample) and rounding dithered by up to half a unit,
+                    with the complex least-squares gain of each block's data
+                    symbols, scaled by 10 / sym.amp, within 0.5 % of one from
+                    block 24
 ==================  ===========================================================
+
+Without the dither a held pilot chip is rounded the same way in all 16
+rows of its symbol, and the offset then moves the pilots' rounding by up
+to 2 % of a block, which hides the check. Block 24 leaves the loop time to
+pull in the carrier's 5 degrees per block. The gain check of dc_offset
+takes in both the amplitude and the phase reference. On the design before
+pilot 0 was left out (section 5.1) it reached 2.98 % and failed (seed 1),
+and on the present design it reached 0.38 and 0.32 % (seeds 1 and 2),
+against 0.36 and 0.35 % for the same case with the offset set to zero in
+a copy of the testbench.
 
 The error limits are given in the following table, in DAC steps. They lie
 above the floor that dv/unit/rake/rake_floor.py computes for an ideal
@@ -556,46 +589,50 @@ Gaussian, three paths, 40 ppm      model         model + 0.1  model + 0.5
 
 rake_floor.py models held chips only, so it gives no floor for the
 band-limited channel. For the Gaussian channel the floor is the combining
-model's own error in the same run. The limit of short_estimate lies about
-half above the worst error of the design in the table below, those of the
-late_finger cases about a third above, and that of slip_center only 4 %
-above (section 10). The late_finger cases rest on the
+model's own error in the same run. The limits of short_estimate lie more
+than twice the worst error of the design in the table below, those of the
+late_finger cases about a third above it, and that of slip_center only 4 %
+above it (section 10). The late_finger cases rest on the
 finger check, and their symbol limits only bound the interference between
 the two paths.
 
 The tests are listed in dv/tests/unit_rake.yaml and run with
-``make test-sim TESTS=unit_rake``. All 36 runs passed in the simulator.
-They are the 16 cases with one to three seeds, and the multipath case
-from a random initial state of every flop and RAM bit of mub_rake (seeds 4
-and 5). The first seed of every case also passed in Verilator 5.052 with
-assertions on, in the coverage build (dv/coverage/run_coverage.py with
-the list unit_rake alone), which measured 98.2 % of the lines and 95.2 %
-of the branches of rtl/rake after the project's exclusions (the lines not
-reached are listed in section 10). The script judged that partial run a
-failure only because the other units were not built, so their modules and
-exclusions found no points. The worst errors of the simulator runs are given
-in the following table, in DAC steps.
+``make test-sim TESTS=unit_rake``. All 40 runs passed in the simulator on
+commit f1d572e, and the 38 runs of the list without the sts case on
+commit 2f53331. They are the 18 cases with one to three seeds, and the
+multipath case from a random initial state of every flop and RAM bit of
+mub_rake (seeds 4 and 5). On the design before pilot 0 was left out, the
+first seed of every case then in the list also passed in Verilator 5.052
+with assertions on, in the coverage build (dv/coverage/run_coverage.py
+with the list unit_rake alone), which measured 98.2 % of the lines and
+95.2 % of the branches of rtl/rake after the project's exclusions (the
+lines not reached are listed in section 10). The script judged that
+partial run a failure only because the other units were not built, so
+their modules and exclusions found no points. The worst errors of the
+simulator runs on commit 2f53331 are given in the following table, in DAC
+steps.
 
 =================================  ========  ========
 Channel                            rms       peak
 =================================  ========  ========
-One path                           0.22      0.48
-Three paths, no drift              0.61      1.67
-Three paths, 100 ppm               0.67      3.12
-Path at +600 samples, 80 ppm       1.14      3.02
-Band-limited, one path, 40 ppm     0.29      0.77
+One path                           0.22      0.43
+Three paths, no drift              0.61      1.84
+Three paths, 100 ppm               0.67      3.16
+Path at +600 samples, 80 ppm       1.19      3.16
+Band-limited, one path, 40 ppm     0.29      0.78
 Band-limited, short estimate       0.33      0.79
-Band-limited, path at +700         0.89      3.04
-Gaussian, three paths, 40 ppm      0.39      1.34
+Band-limited, path at +700         0.95      3.10
+Gaussian, three paths, 40 ppm      0.38      1.40
 =================================  ========  ========
 
 In slip_gain and slip_gain_repeat (seeds 1 and 2) the model's own error
 was 0.35 to 0.36 rms and 1.24 to 1.32 peak, and each frame slipped five
-times, as the model did. The DUT's gain stayed within 0.27 % of the
+times, as the model did. The DUT's gain stayed within 0.28 % of the
 model's on every block, the model's gain stepped by at most 0.06 % at a
-slip against bounds of 0.40 to 0.68 %, sym.amp stayed within 3.0 % of the
+slip against bounds of 0.40 to 0.68 %, sym.amp stayed within 2.3 % of the
 gain (the largest on the first blocks), and the fitted lag of the
-amplitude was 0.10 to 0.22 blocks.
+amplitude was 0.13 to 0.23 blocks. On the design before pilot 0 was left
+out these were 0.27 %, 3.0 % and 0.10 to 0.22 blocks.
 
 The cases slip_center and late_finger fail on the earlier design, which
 applied every slip in one clock to the started fingers and started the
@@ -614,7 +651,9 @@ test-sim TESTS=integ). There every despread symbol is compared with the
 same symbol despread from the transmitter's DAC output, and a frame fails
 when its symbol SNR falls more than 3 dB below the 15 dB that 16 chips of
 two samples gain over the per-sample SNR, for per-sample SNRs up to 10 dB.
-All 33 runs of the list passed on the present design. The symbol SNR of
+All 33 runs of the list passed on the design before pilot 0 was left
+out, and again on commit f1d572e, which holds the three-pilot sum of
+section 5.1. The symbol SNR of
 three of them against the design before the weights were interpolated,
 both run on the same bench, is given in the following table (seed 1, one
 figure per frame).
@@ -638,7 +677,9 @@ weights at the taps, so the combining itself gained 0.3 dB. The loss is in
 sym.amp, whose error against the block's gain grew from 0.60 % to 0.95 %
 rms (up to 2.4 % over about 17 blocks), which costs about 0.7 dB at this
 SNR (section 10). On seed 2 the present design gave 35.1 and 34.8 dB,
-with no bit error.
+with no bit error. With the three-pilot sum (commit f1d572e, seed 1) the
+three tests gave 4.5 and 4.5 dB, 32.3, 32.2 and 33.2 dB, and 35.4 and
+35.2 dB.
 
 The following faults were each applied by hand to a copy of the RTL in the
 build folder and caught by the case named. They are deliberate test faults,
@@ -720,40 +761,19 @@ SFD reference left at the floor of the peak   frac_flip
   with no weight energy, and the default arm of the amplitude sequencer.
   The estimate's scaling (strongest tap near 2^14) and the slip rule keep
   their inputs out of reach, but this has not been proved.
-- sym.amp was found 1.2 % low against the data symbols at rate 5 in the
-  top-level BER bench (0 ppm, no noise, sym.amp near 4,400), on the
-  design before the weights were interpolated, and there it moves the
-  64-QAM thresholds enough to fail frames that the float receiver decodes.
-  The truncations in the amplitude path come to under one output unit
-  (0.02 %), so they do not explain it, and the cause has not been found.
-  In the unit tests of the present design sym.amp matches the least-squares
-  gain of the data symbols to within 0.04 % on average in slip_gain (seed
-  1, blocks 8 to 239) and 0.1 % in single, so the unit's own pilot-to-data
-  scale shows no such bias. The present design has not been measured in
-  the BER bench.
-- The 1.2 % comes from the front end's DC removal. Its estimate follows the
-  preamble, whose samples have a mean of 1/32 of the preamble amplitude
-  over each pair, and is held from the first estimate pair to the end of
-  the frame, so 0.25 to 0.40 DAC units times the channel's DC gain are
-  taken off every payload sample. Only Hadamard column 0 has a nonzero sum,
-  so all of it falls on pilot 0. On the RTL of commit 70d2620 in the bench
-  of make target-rate5 (seed 10001, frames 0 to 19, 3,360 payload blocks,
-  probe in an uncommitted copy), position 0 came out 5.0 % below the data
-  gain against the transmitted DAC values and positions 4, 8 and 12 within
-  0.13 %. sym.amp was 0.988 of the output data gain (0.9915 on frame 13,
-  0.9864 on frame 19) and followed the pilot magnitude to 0.012 % with g
-  constant, so the ratio smoothing, the energy term and the 64-QAM levels
-  are not involved. The float receiver and the unit testbench have no DC
-  removal. The proposed fix takes the pilot sum from pilots 4, 8 and 12
-  (``-c[4] + c[8] - c[12]``, magnitude constant 26,531 in place of
-  19,898), whose columns sum to zero. A copy of the RTL with it gave 1.0001
-  on the probed frames and failed 17 of the 1,350 frames against 19
-  (measured results, section 5), with 5 of the 11 frames that only the
-  RTL failed recovered and 3 others lost. With the DC estimate forced to
-  zero instead, the ratio was 1.0002 and 20 frames failed. Frame 19 decoded in both, but the bias
-  accounts for little of the RTL's excess over the float receiver, whose
-  cause is still open. The fix costs 1.25 dB of pilot energy per block and
-  has not been run in the unit or integration tests.
+- At rate code 5 on an ideal channel the RTL still fails more frames than
+  the float receiver decodes from the same ADC samples (measured results,
+  section 5). Before pilot 0 was left out, sym.amp sat 1.2 % low there
+  against the data symbols, because the front end's held DC estimate fell
+  on pilot 0 (section 5.1). The remaining excess comes mostly from the
+  front end's 8-bit output after derotation (front-end unit description,
+  section 7), which the float receiver, given that output, fails on most
+  of the same frames (make target-rate5-fe). The rake's own word lengths,
+  weights and loops were not found to add a share of their own.
+- The three-pilot sum of section 5.1 has 1.25 dB less pilot energy per
+  block than all four pilots. It raised the RTL's losses at the BER
+  targets by 0.01 to 0.07 dB, to at most 0.17 dB against the limit of
+  0.5 dB (target-ber and target-ber-offset, measured results, section 4).
 - At 25 dB per sample and -40 ppm (integ_offset_limit_qam64_negative) the
   symbol SNR against the transmitted symbols fell by about 0.7 dB, because
   sym.amp follows the gain less closely there (0.95 % rms against 0.60 %
