@@ -80,7 +80,7 @@ module mub_sts_corr
   logic                     run_begin;
   logic                     run_end;
   logic                     win_empty;
-  logic        [       2:0] done_r;
+  logic        [       1:0] done_r;
 
   always_comb begin
     case (i_seg)
@@ -105,8 +105,8 @@ module mub_sts_corr
       state_r <= C_IDLE;
       done_r  <= '0;
     end else begin
-      // The energy settles two clocks after the window drains, so done waits for it
-      done_r <= {done_r[1:0], 1'b0};
+      // The energy settles one clock after the window drains, so done waits for it
+      done_r <= {done_r[0], 1'b0};
       case (state_r)
         C_ARMED: if (run_begin) state_r <= C_RUN;
         C_RUN:   if (run_end) state_r <= C_DRAIN;
@@ -300,8 +300,7 @@ module mub_sts_corr
   logic signed [STS_PAIR_W-1:0]   pair_re_r[LANES];
   logic signed [STS_PAIR_W-1:0]   pair_im_r[LANES];
   logic                           pair_odd_d_r;
-  logic        [  LANE_E_W-1:0]   pair_sq_r[LANES];
-  logic                           sq_odd_r;
+  logic        [  LANE_E_W-1:0]   pair_sq[LANES];
   logic        [  BEAT_E_W-1:0]   outer_energy;
   logic        [STS_ENERGY_W-1:0] energy_even_r;
   logic        [STS_ENERGY_W-1:0] energy_odd_r;
@@ -323,32 +322,26 @@ module mub_sts_corr
     pair_odd_d_r <= pair_odd_r;
   end
 
-  // Squared magnitudes
-  always_ff @(posedge i_clk) begin
+  // Squared magnitudes and parity sums
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (!i_rst_n || i_start) begin
-        pair_sq_r[lane] <= '0;
-      end else begin
-        pair_sq_r[lane] <= LANE_E_W'(PAIR_SQ_W'(pair_re_r[lane] * pair_re_r[lane]))
-                         + LANE_E_W'(PAIR_SQ_W'(pair_im_r[lane] * pair_im_r[lane]));
-      end
+      pair_sq[lane] = LANE_E_W'(PAIR_SQ_W'(pair_re_r[lane] * pair_re_r[lane]))
+                    + LANE_E_W'(PAIR_SQ_W'(pair_im_r[lane] * pair_im_r[lane]));
     end
-    sq_odd_r <= pair_odd_d_r;
   end
 
-  // Parity sums
-  assign outer_energy = BEAT_E_W'(pair_sq_r[0]) + BEAT_E_W'(pair_sq_r[LANES-1]);
+  assign outer_energy = BEAT_E_W'(pair_sq[0]) + BEAT_E_W'(pair_sq[LANES-1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       energy_even_r <= '0;
       energy_odd_r  <= '0;
-    end else if (sq_odd_r) begin
-      energy_even_r <= energy_even_r + STS_ENERGY_W'(pair_sq_r[1]);
+    end else if (pair_odd_d_r) begin
+      energy_even_r <= energy_even_r + STS_ENERGY_W'(pair_sq[1]);
       energy_odd_r  <= energy_odd_r + STS_ENERGY_W'(outer_energy);
     end else begin
       energy_even_r <= energy_even_r + STS_ENERGY_W'(outer_energy);
-      energy_odd_r  <= energy_odd_r + STS_ENERGY_W'(pair_sq_r[1]);
+      energy_odd_r  <= energy_odd_r + STS_ENERGY_W'(pair_sq[1]);
     end
   end
 
@@ -362,7 +355,7 @@ module mub_sts_corr
   end
 
   assign o_energy = energy_r;
-  assign o_done   = done_r[2];
+  assign o_done   = done_r[1];
 
   // ===========================================================================
   // Assertions
