@@ -75,7 +75,11 @@ measured from 22:51 to 23:55 UTC on a clone of commit 2f53331 (rtl tree
 56aa810), whose rake takes its pilot sum from three of the four pilots
 (section 5.3). On the frozen RTL of commit 70d2620 (rtl tree 5dbc5c1),
 from 20:00 to 20:44 UTC, they were 0.01, 0.07, 0.09, 0.10 and 0.08 dB
-(section 4). The timestamp targets were not measured again on 2f53331.
+(section 4). Four runs were repeated at 00:16 UTC on commit 3888280,
+whose RTL adds the STS units to 2f53331: seeds 10001 and 10031 of
+target-rate5, seed 6031 of target-ber at QPSK 8.0 dB and seed 12021 of
+target-ber-offset at 16-QAM 12.5 dB. Each wrote the same frames.csv,
+bit errors and flags included, as on 2f53331. The timestamp targets were not measured again on 2f53331.
 Its change is in the rake alone, which neither the estimate nor the
 first-path unit reads, but a frame whose header the rake loses is not
 timed. The machine was shared with other runs, so the wall-clock times
