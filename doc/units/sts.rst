@@ -117,17 +117,18 @@ is given afterwards.
 ------------------
 
 mub_sts_corr keeps everything in flops and uses no RAM. A window of 66
-chip positions, each with its enable, its chip sign and a chip-start
-flag, shifts by three samples every clock. Lane i of a clock meets lag
-slot l at window slot 2 - i + l, so each lag slot forms the signed sum of
-its three samples (10 bits per rail, registered) and adds it to its
-22-bit accumulator, 64 lags by 2 rails. Even window positions take a new
-chip from the generator and odd ones repeat it, so the unit takes 0 to 2
-chips per clock. The energy adds the squared pair sums of the three
-pairs that end on the lanes of a clock (lane 0 pairs with lane 2 of the
-clock before) into two 30-bit sums, one for each pair parity, while the
-pair start lies in the range of section 4.1. The pair sums, their squares,
-the parity sums and the larger of the two take one pipeline stage each.
+chip positions, each with its enable, its chip sign and a chip-start flag,
+shifts by three samples every clock. Lane i of a clock meets lag slot l at
+window slot 2 - i + l, so each lag slot forms the signed sum of its three
+samples (10 bits per rail, registered) and adds it to its 22-bit
+accumulator, 64 lags by 2 rails. Even window positions take a new chip
+from the generator and odd ones repeat it, so the unit takes 0 to 2 chips
+per clock. The energy adds the squared pair sums of the three pairs that
+end on the lanes of a clock (lane 0 pairs with lane 2 of the clock before)
+into two 30-bit sums, one for each pair parity, while the pair start lies
+in the range of section 4.1. The pair sums (9 bits per rail) are
+registered, their squares are added to the parity sums in the next clock,
+and E, the larger of the two, is registered one clock later.
 
 5 First path and result
 =======================
@@ -261,13 +262,13 @@ AES block, start to o_done                   11
 AES blocks back to back                      one every 10
 Generator, i_start to the first chips        13
 Generator, i_start to two chips every clock  16 (LEAD_CLOCKS)
-Last needed sample to sts_res.valid          150 or 151, later when ts is
+Last needed sample to sts_res.valid          149 or 150, later when ts is
                                              late
 ===========================================  ==============================
 
 The latency of the result was read from the 50 runs of make test-sim
-TESTS=unit_sts on a clean copy of commit 7329b62, all of which passed. In
-the 30 runs that report it, the result came 150 or 151 clocks after the
+TESTS=unit_sts on a clean copy of commit a73b33d, all of which passed. In
+the 30 runs that report it, the result came 149 or 150 clocks after the
 last needed sample, and 156 in sts_rx_late_ts, where ts arrives after the
 correlation.
 
