@@ -22,7 +22,8 @@ Two forms of an attack without the key replace samples.txt as well.
 every chip (b_k a random sign at one random phase) with noise 20 dB below,
 so every pair sum at lag zero holds only noise and those of the odd lags
 are large. --gap-energy puts random samples only into the 56 samples
-before each segment's chips, which only the early lags read.
+before each segment's chips, which only the early lags read. --silent
+sets every sample to zero, so that E is zero.
 """
 
 import argparse
@@ -134,6 +135,7 @@ def parse_arguments(argv):
     parser.add_argument("--null-pairs", action="store_true")
     parser.add_argument("--cancel-pairs", action="store_true")
     parser.add_argument("--gap-energy", action="store_true")
+    parser.add_argument("--silent", action="store_true")
     parser.add_argument("--early", type=float, help="early path, samples ahead")
     parser.add_argument("--early-db", type=float, default=-6.0, help="early path level")
     parser.add_argument("--snr", type=float, help="with --early: SNR per sample in dB")
@@ -172,6 +174,9 @@ def main(argv=None):
     if args.gap_energy:
         segment_starts = sts_chip_indices(sfd_model, n_seg, 1)
         samples = gap_record(len(samples), segment_starts, rng)
+        write_samples(args.vec / "samples.txt", samples)
+    if args.silent:
+        samples = np.zeros(len(samples), dtype=np.complex128)
         write_samples(args.vec / "samples.txt", samples)
     correlation, energy = sts_correlate(samples, sfd_model, chips, n_seg)
     result = sts_first_path(correlation, energy, thresh, floor)
