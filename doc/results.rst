@@ -688,47 +688,52 @@ lies more than one sample ahead of or behind the true time.
 6.2 Results
 -----------
 
-The points were measured on commit d527e7e with 10 runs of 10 frames each
-on seeds 3001 to 3610, and the results are given in the following table.
-STS_DIFF is given in 1/64 sample (15.65 ps) over the frames with an STS
-path, and p95 is the 95th percentile of its magnitude. The requirements
-set no target for these figures.
+The points were measured on commit 4505a55, whose correlator takes the
+energy reference as the larger parity sum of the STS unit description,
+section 4.1, with 10 runs of 10 frames each on seeds 3001 to 3610. The
+results are given in the following table. STS_DIFF is given in 1/64 sample
+(15.65 ps) over the frames with an STS path, and p95 is the 95th
+percentile of its magnitude. The requirements set no target for these
+figures.
 
 ======  ==========  ======  =====  ======  ========  =====  =====  ===  =====  ====
 Point   Channel     SNR     N_seg  Frames  STS_FAIL  Mean   RMS    p95  Early  Late
 ======  ==========  ======  =====  ======  ========  =====  =====  ===  =====  ====
-Honest  one path    -15 dB  1      100     0         0.5    6.0    13   0      0
-Honest  one path    -15 dB  4      100     0         -0.8   4.5    9    0      0
-Honest  first path  -15 dB  1      99      12        78.7   222.8  644  0      12
-Honest  first path  -15 dB  4      100     0         -0.3   8.4    16   0      0
+Honest  one path    -15 dB  1      100     0         0.5    5.4    10   0      0
+Honest  one path    -15 dB  4      100     0         0.0    4.1    8    0      0
+Honest  first path  -15 dB  1      100     11        63.5   202.6  646  0      10
+Honest  first path  -15 dB  4      100     0         0.3    7.5    15   0      0
 Honest  one path    +20 dB  1      100     0         0.0    1.7    3    0      0
-Attack  one path    -15 dB  1      99      99        255.8  255.8  265  0      99
-Attack  one path    +20 dB  1      100     100       256.1  256.1  259  0      100
+Attack  one path    -15 dB  1      100     100       255.5  255.6  264  0      100
+Attack  one path    +20 dB  1      100     100       256.0  256.0  259  0      100
 ======  ==========  ======  =====  ======  ========  =====  =====  ===  =====  ====
 
-No honest frame took an early STS path. The STS time of the honest frames
-lay between 29 units ahead of and 649 units behind the true time. Every
-attack frame failed, with STS_DIFF from 242 to 270 against the copy's lead
-of 256, so the STS path stayed on the real frame.
+No honest frame took an early STS path, and the STS time of every honest
+frame that passed lay between 21 units ahead of and 26 units behind the
+true time. Every attack frame failed, with STS_DIFF from 242 to 270
+against the copy's lead of 256, so the STS path stayed on the real frame.
 
-With one segment on the first-path profile (section 3.2) at -15 dB, 12 of
-99 frames failed with STS_DIFF from 620 to 656. In these frames the STS
-check did not take the first path and found the strongest path 10 ns
-later. At one segment and -15 dB the first path's lag power lies near the
-threshold of 16 times E (STS unit description, section 5.1, with the bound
-of section 5.4), and with four segments, 6 dB more, no frame of that
-profile failed.
+With one segment on the first-path profile (section 3.2) at -15 dB, 11 of
+100 frames failed. In 10 of them the STS check did not take the first path
+and found the strongest path 10 ns later (STS_DIFF 620 to 653). At one
+segment and -15 dB the first path's lag power lies near the threshold of
+16 times E (STS unit description, section 5.1, with the bound of section
+5.4), and with four segments, 6 dB more, no frame of that profile failed.
+In the eleventh frame (seed 3204) the STS path was 29 units and the RX
+timestamp 10 units from the true time, and their difference of 39 units
+passed STS_TOL. Every frame was delivered, and make target-sts reported no
+failed run. The measurement took about 7 minutes with three simulations at
+a time.
 
-Two frames at -15 dB left no packet, one of the first-path profile with one
-segment (seed 3204) and one attack frame (seed 3503). In both, B acquired
-the preamble but found no SFD within N_rep + 8 pairs and counted a false
-alarm (B back in LISTEN, RX_COUNTS 00010000, IRQ_STATUS 00000084), which
-is a miss of the preamble receiver before any STS step. These frames are
-missing from the counts, and make target-sts reports the two runs as
-failed. The same points on commit 82f29f1, before the correlator's
-accumulator change, gave the same counts and figures but for the attack
-row at -15 dB (mean and RMS 255.9 and 256.0). The measurement took about
-12 minutes with three simulations at a time.
+The same points were measured before the energy reference changed, on
+commits 82f29f1 and d527e7e, with the energy at lag zero. They gave the
+same counts but 12 of 99 failures on the first-path profile with one
+segment, and two frames at -15 dB (seeds 3204 and 3503) left no packet
+because B found no SFD within N_rep + 8 pairs after acquiring the
+preamble (B back in LISTEN, RX_COUNTS 00010000, IRQ_STATUS 00000084). The
+channel noise is drawn for every simulated sample, so a change in the
+frame's timing changes the draws of the later frames, and these two frames
+had no counterpart on 4505a55.
 
 7 Known issues
 ==============
@@ -760,11 +765,13 @@ The following are open for the measured targets.
   450 for the DAC alone at rate code 5, where the model measures about one
   in 1,800 for the DAC alone and about one in 150 for the whole converter
   chain (section 5.4).
-* make target-sts reports two failed runs, because two of 500 STS frames
-  at -15 dB per sample found no SFD and left no packet (section 6.2).
+* On commits 82f29f1 and d527e7e two of 500 STS frames at -15 dB per
+  sample found no SFD and left no packet, so make target-sts reported two
+  failed runs. On 4505a55 every frame was delivered, with other noise
+  draws (section 6.2), so the cause is not settled.
 * With one STS segment at -15 dB per sample, the STS check misses a first
-  path 6 dB below the strongest in about one frame in eight, and the
-  frame fails (section 6.2).
+  path 6 dB below the strongest in about one frame in ten, and the frame
+  fails (section 6.2).
 * The full runs of the targets are not part of CI. Their short versions
   in dv/tests/targets.yaml apply the same limits to four frames each (the
   timestamp runs) or three frames each (the BER runs) and run in make
