@@ -407,8 +407,8 @@ says so.
      - The noise reference is the received energy E, the exact
        expectation of the power at an empty lag, and a lag must also
        reach the largest power shifted right by STS_FLOOR.
-     - make target-sts on commits 82f29f1 and d527e7e: no early STS path
-       in 599 honest frames at -15 and +20 dB per sample (doc/results.rst,
+     - make target-sts on commit 4505a55: no early STS path in 500
+       honest frames at -15 and +20 dB per sample (doc/results.rst,
        section 6.2)
    * - S8
      - A first path 40 samples ahead of the strongest. The preamble

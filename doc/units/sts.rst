@@ -149,12 +149,12 @@ chips, and the second the sidelobes of the sequence itself, which scale
 with the signal. At its reset value of 4, STS_FLOOR places the floor 12 dB
 below the strongest path, which passes a first path 6 dB below it. The
 first rule is the harder one for a weak first path. On the first-path
-profile at -15 dB per sample, make target-sts missed the first path in 12
-of 99 frames with one segment and in none of 100 with four, on commit
-d527e7e with the energy reference taken at lag zero only (doc/results.rst,
-section 6.2). The first path t_f is the lowest lag over the threshold.
-When no lag is over it, the frame has no STS path. The peak t_m is the
-lowest lag in t_f to +6 with P[t] >= P[t + 1], or +6 when there is none.
+profile at -15 dB per sample, make target-sts on commit 4505a55 missed the
+first path in 10 of 100 frames with one segment and in none of 100 with
+four (doc/results.rst, section 6.2). The first path t_f is the lowest lag
+over the threshold. When no lag is over it, the frame has no STS path. The
+peak t_m is the lowest lag in t_f to +6 with P[t] >= P[t + 1], or +6 when
+there is none.
 
 5.2 Fit
 -------
