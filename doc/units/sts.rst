@@ -225,13 +225,16 @@ position of its leading one (floor(log2 x)) and f the three bits below it
 .. code-block:: text
 
    L(x)    = 8 e + f
-   quality = min(255, max(0, L(P[t_m]) - L(E')))
+   quality = max(0, L(P[t_m]) - L(E'))
 
-so the quality is 8 log2(P[t_m] / E') to within one unit. For one path
-with a per-sample SNR of g, P[t_m] / E' is at most 2048 N_seg 2 g / (1 +
-2 g), because the pair sum doubles the SNR. A clean path therefore gives
-a quality of at most about 88, 96 or 104 for N_seg 1, 2 or 4, and the
-first rule of section 5.1 at its reset value needs a quality above 32.
+so the quality is 8 log2(P[t_m] / E') to within two units. For any
+received signal P[t] is at most 2048 N_seg E, because the lag sums 2048
+N_seg pair sums whose squares are part of E (section 4.1). The quality
+therefore never exceeds 105 and fits its 8 bits with no upper limit. For
+one path with a per-sample SNR of g, P[t_m] / E' is about 2048 N_seg 2 g /
+(1 + 2 g), because the pair sum doubles the SNR. A clean path therefore
+gives a quality of about 88, 96 or 104 for N_seg 1, 2 or 4, and the first
+rule of section 5.1 at its reset value needs a quality above 32.
 
 The pass rule is that of the interface specification, section 5.11.3.
 When the frame may not use its counter value (i_sts.ok clear at
