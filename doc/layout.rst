@@ -5,9 +5,9 @@ Mirabilite-UWB layout and sign-off
 1 Flow
 ======
 
-The design synthesizes to about 300,000 cells with 66 register-file
+The design synthesizes to about 386,000 cells with 66 register-file
 macros, which is far past the 40,000 cells that the layout flow takes
-whole. It is therefore laid out unit by unit. Each of the eight units is
+whole. It is therefore laid out unit by unit. Each of the nine units is
 synthesized alone, then placed, given its clock tree and routed on ASAP7
 by the router under the stock OpenROAD flow scripts. Every unit uses the
 same flow settings (syn/config.mk) and the same constraints
@@ -43,8 +43,8 @@ make pnr-clean        removes build/pnr, so that the next run exports the
                       last commit again
 ====================  ==========================================================
 
-UNIT is host, fe, rx, tx, fp, cir, acq or rake. The units run in this
-order, smallest first. The layout flow of each unit runs on three cores
+UNIT is fe, host, rx, tx, cir, fp, sts, acq or rake. The units run in
+this order, smallest first. The layout flow of each unit runs on three cores
 (PNR_CORES), and one unit is laid out at a time. A target fails when any
 unit or check misses, after every unit has run.
 
@@ -83,6 +83,10 @@ hold margin                5 ps             room for the extracted wires after
 router seed (OR_SEED)      1, and 2 for     seed 1 left two violations in
                            mub_acq          mub_acq on the release RTL
                                             (section 7.2)
+cell padding of mub_rake   1 site on each   the hold buffers crowded the rows
+                           side, global     beside a macro and left the route
+                           and detailed     unfinished (section 7.3)
+                           placement
 =========================  ===============  ===================================
 
 The clock, the port delays and their minimum and maximum values come from
@@ -168,31 +172,39 @@ mub_rake  left edge                         u_store rows 0 to 2
 =================
 
 The results of each unit are given in the following tables, each measured
-by make pnr-UNIT. The release RTL is that of commit 70d2620 (RTL tree
-5dbc5c1), from which mub_fp and mub_acq were laid out, mub_acq from
-commit 227ea5e with the router seed of section 2. The other units
-were laid out from the earlier commit given in the first table. Their
-netlists, synthesized again from the release RTL by the same script, are
-identical byte for byte to the ones laid out, so their layouts are those
-of the release RTL. Cells are the placed standard cells without
-fill, tap and decap cells, and every die is square.
+by make pnr-UNIT with BUILD=build/layout and two cores (PNR_CORES=2).
+mub_sts was laid out from an export of commit 353e408 (RTL tree d61d53c,
+named by PNR_SRC), which holds the last change of its correlator. The other units were laid out from
+commit c4f5989 (RTL tree a9decfe). Their netlists, synthesized again from
+commit 353e408 by the same script, are identical byte for byte to the
+ones laid out, so their layouts are those of commit 353e408. Cells are
+the placed standard cells without fill, tap and decap cells, and every
+die is square.
+
+Every netlist differs from that of release 1.0, so every unit was laid
+out again. The netlists of mub_fe, mub_cir and mub_fp, whose own RTL did
+not change, differ because their configuration port (i_cfg) grew from 128
+to 131 bits. A first layout of mub_sts from commit c4f5989, before the
+last change of its correlator, also routed with no violation and
+positive slack at both corners (60,615 cells, setup 985.1 ps at WC, hold
+4.9 ps at BC), and its routed netlist was equal to its RTL.
 
 The size and route of each unit are given in the following table.
 
-========  =======  ========  ======  ========  ==========  =====  ========
-Unit      Laid     Placed    Macros  Die side  Router      Open   Flow
-          out      cells             (um)      violations  nets   time (s)
-          from
-========  =======  ========  ======  ========  ==========  =====  ========
-mub_host  83985aa  9,157     0       57.08     0           0      148
-mub_fe    83985aa  10,875    0       60.50     0           0      97
-mub_rx    4089be2  18,625    8       109.32    0           0      609
-mub_tx    4089be2  27,010    8       122.46    0           0      790
-mub_fp    release  55,134    0       137.56    0           0      521
-mub_cir   7a680f6  59,608    24      180.70    0           0      1,231
-mub_acq   release  71,558    20      224.10    0           0      1,148
-mub_rake  83985aa  137,732   6       233.34    0           0      966
-========  =======  ========  ======  ========  ==========  =====  ========
+========  ========  ======  ========  ==========  =====  ========
+Unit      Placed    Macros  Die side  Router      Open   Flow
+          cells             (um)      violations  nets   time (s)
+========  ========  ======  ========  ==========  =====  ========
+mub_fe    10,746    0       60.26     0           0      60
+mub_host  15,455    0       71.57     0           0      136
+mub_rx    20,340    8       109.32    0           0      251
+mub_tx    41,509    8       122.46    0           0      441
+mub_cir   55,682    24      180.70    0           0      357
+mub_fp    54,626    0       137.19    0           0      198
+mub_sts   63,469    0       138.86    0           0      223
+mub_acq   72,972    20      224.10    0           0      756
+mub_rake  141,189   6       233.34    0           0      1,457
+========  ========  ======  ========  ==========  =====  ========
 
 The worst slack in ps at each corner, from extracted wires with the clock
 tree in place, and the equivalence check are given in the following
@@ -202,22 +214,29 @@ table. The total negative slack is zero in every row.
 Unit      Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Check
                                                              time (s)
 ========  ========  =======  ========  =======  ===========  =========
-mub_host  627.7     37.6     895.1     8.4      equal        10
-mub_fe    1,496.7   35.2     1,787.9   5.4      equal        18
-mub_rx    1,378.3   36.6     1,585.5   7.7      equal        69
-mub_tx    675.6     42.0     1,419.5   8.1      equal        72
-mub_fp    1,449.3   36.9     1,775.2   6.2      equal        539
-mub_cir   1,023.4   32.5     1,572.4   7.1      equal        60
-mub_acq   811.1     26.2     1,482.4   4.7      equal        156
-mub_rake  159.6     39.0     1,154.1   6.9      equal        702
+mub_fe    1,478.1   37.4     1,782.3   5.9      equal        12
+mub_host  613.9     36.0     887.6     11.0     equal        18
+mub_rx    1,200.5   38.6     1,478.8   7.1      equal        28
+mub_tx    1,146.2   39.5     1,477.4   7.0      equal        55
+mub_cir   1,326.9   36.6     1,723.6   6.8      equal        21
+mub_fp    1,483.4   37.2     1,791.3   6.0      equal        177
+mub_sts   842.9     37.7     999.7     6.2      equal        321
+mub_acq   606.6     23.4     1,393.7   4.6      equal        85
+mub_rake  111.2     28.7     1,160.4   5.3      equal        152
 ========  ========  =======  ========  =======  ===========  =========
 
 Every unit meets the requirements of the release: every net is routed
 with no router violation, setup and hold slack from extracted wires is
-positive at both corners, and the routed netlist is equal to the RTL. The flow
-time is the wall time of the layout flow on three cores
-(two for mub_fp) of a machine shared with other jobs, and varies with its
-load.
+positive at both corners, and the routed netlist is equal to the RTL. The
+flow time is the wall time of the layout flow on two cores
+of a machine shared with other jobs, and varies with its load. mub_rake
+met these figures at the second attempt, with the cell padding of
+section 2 (section 7.3).
+
+The worst setup path of mub_rake at the slow corner runs from the input
+i_rxhdr into end_blocks_r, with 111.2 ps of slack, and starts after the
+input budget of 30% of the period (Mirabilite-UWB synthesis and timing,
+section 3).
 
 5 Equivalence
 =============
@@ -266,26 +285,29 @@ control outputs are o_pready, o_pslverr, o_irq, o_tx_tready,
 o_rx_tvalid, o_dac_valid, o_rf_tx_en, o_rf_rx_en, o_gain and o_ant_sel.
 
 The results are given in the following table, measured by make pnr-gate
-on commit 70d2620, the release RTL, from 20:10 UTC on a shared machine.
+on commit 353e408 with BUILD=build/layout, from 00:13 UTC on a shared
+machine. The netlist is identical byte for byte to that of make synth on
+the same commit.
 
 =====================================  ===============  =======  ==========
 Check                                  Netlist          Result   Run time
 =====================================  ===============  =======  ==========
-top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   29 s
-                                       320,343 cells
-start from X (pnr-gate-xstart)         the same         passed   11 s
+top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   9 s
+                                       382,504 cells
+start from X (pnr-gate-xstart)         the same         passed   3 s
 =====================================  ===============  =======  ==========
 
-On commit 12cb541, before the release RTL, the same checks passed on a
-netlist of 285,791 cells.
+On commit 70d2620, the RTL of release 1.0, the same checks passed on a
+netlist of 320,343 cells.
 
 In the start from X, every control output was known from the first clock
 of reset on, held the values of the interface specification in the clock
 in which i_rst_n rose and stayed known through the 64 idle clocks.
 
-Both checks were shown to fail. With o_pslverr tied low in a copy of the
-netlist, a deliberate test bug that is not part of the design, top_regs
-reports eight errors. With no reset clock (the testbench parameter
+Both checks were shown to fail on the netlist of release 1.0, and this
+was not repeated on commit 353e408. With o_pslverr tied low in a copy of
+the netlist, a deliberate test bug that is not part of the design,
+top_regs reports eight errors. With no reset clock (the testbench parameter
 RESET_CLOCKS set to 0), the start from X reports every control output
 unknown.
 
@@ -407,6 +429,42 @@ the rake RTL became final. In the routed DEFs of attempt 3 on commit
 5,040 pins) is entered on M4 from outside the macro, with no via on the
 pin.
 
+7.3 Hold buffers of mub_rake
+----------------------------
+
+On the present RTL, mub_rake needs far more hold buffers than on the RTL
+of release 1.0. The clock tree reaches the flops of the unit 440 to 500
+ps after the clock port at the slow corner, while the input ports keep
+their minimum delay of 50 ps against the ideal clock. Every short path
+from an input into a flop therefore misses hold until buffers are added.
+The worst such path before repair ran from i_fingers into next_fingers_r.
+The hold repair and the route of each attempt (make pnr-rake) are given
+in the following table, where the first row is the layout of release
+1.0.
+
+=======  ===================  ===========  ===========  ====================
+Attempt  Setting              Hold         Hold         Router violations
+                              endpoints    buffers
+                              before
+                              repair
+=======  ===================  ===========  ===========  ====================
+1.0      section 2            2,463        21,286       0
+1        section 2            4,920        33,833       687, nets open
+2        as 1, one site of    3,151        23,879       0
+         cell padding
+=======  ===================  ===========  ===========  ====================
+
+In attempt 1 the repair after clock tree synthesis stopped at its limit
+of 24,493 buffers with hold still missed by up to 426.5 ps, and the
+repair after global routing added 9,346 more. Of the 687 violations, 602
+lay in the rows 10 to 30 um to the right of the pin edge of the top
+macro of the left column (u_store row 2), between y = 180 and 220 um,
+where the router found more nets than tracks. With one site of padding on
+each side of every cell (attempt 2), the repair after clock tree
+synthesis closed hold with 23,476 buffers, the repair after global
+routing added 403, and the route ended with no violation. The padding
+applies to mub_rake alone.
+
 8 Known issues
 ==============
 
@@ -423,6 +481,16 @@ The following are open, each with its reason.
   shared tie cells of syn/macro_placement.py (SHARED_TIES) are off and
   their effect on the route was not measured. They were tried on the floorplan of mub_rx
   only (44 tie cells instead of 656).
+- Hold repair adds about 24,000 delay buffers to mub_rake, about a sixth
+  of its placed cells, because its input ports keep a minimum delay of 50
+  ps against the ideal clock while its own clock tree arrives 440 to 500
+  ps later (section 7.3). The route needed cell padding to close, and
+  the margin to its next failure is not known. Whether the port minimum
+  delays should count the sending unit's own clock tree is a matter of
+  the constraints, which were kept.
+- The hold slack at the fast corner is 4.6 to 11.0 ps. In mub_acq it is
+  4.6 ps and in mub_sts it was 4.9 ps on its first layout, both below the
+  repair margin of 5 ps that is kept for the extracted wires (section 2).
 
 9 Not run
 =========
@@ -435,8 +503,9 @@ The following steps were not run:
   in for them;
 * make pnr as one run from a single export, as the units were laid out
   by make pnr-UNIT from the commits of section 4 as their RTL became
-  final, and make pnr-gate was run alone on the release RTL (section 6);
+  final, and make pnr-gate was run alone (section 6);
 * the layout flow with a second seed on any unit but mub_acq;
+* the deliberate test bugs of section 6 on the netlist of commit 353e408;
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
 * the equivalence of the synthesized netlist of mub_top against the RTL

@@ -6,7 +6,7 @@ Mirabilite-UWB synthesis and timing
 ======
 
 The whole design (mub_top) is synthesized for the ASAP7 PDK at 332.8 MHz
-and timed at the slow corner. Each of the eight units can also be
+and timed at the slow corner. Each of the nine units can also be
 synthesized alone under the same constraints, which takes under two
 minutes and shows a failing path before the whole design has been built.
 The synthesis tool, its script and the timer that reports hold slack are
@@ -19,7 +19,8 @@ Target                Result
 ====================  =========================================================
 make synth            mub_top, in build/syn/
 make synth-units      every unit in build/syn/units/UNIT/, then a table of all
-make synth-UNIT       one unit (UNIT is host, tx, fe, acq, cir, fp, rake or rx)
+make synth-UNIT       one unit (UNIT is host, tx, fe, acq, cir, fp, rake, rx or
+                      sts)
 ====================  =========================================================
 
 The RTL is read from rtl/common/common.f and rtl/mub_top.f, or from the
@@ -126,8 +127,8 @@ error of the synthesis run.
 =========
 
 The results are measured by make synth and make synth-units on commit
-70d2620 of 2026-12-20, the RTL of release 1.0, run from 19:36 UTC on a
-shared machine with 2 synthesis threads.
+353e408 of 2026-12-21, run from 00:09 UTC on a shared machine with 2
+synthesis threads (SYNTH_THREADS=2).
 
 Setup slack is the synthesis tool's static timing of the netlist at the slow
 corner, with wire loads estimated from the area and an ideal clock. Hold
@@ -138,42 +139,45 @@ given in the following table.
 ========  =========  =========  ==========  ===============  ==============
 Block     Cells      Registers  Area (um2)  Setup WNS (ps)   Hold WNS (ps)
 ========  =========  =========  ==========  ===============  ==============
-mub_host  8,000      1,798      1,126.8     794.7            38.4
-mub_tx    24,068     5,480      5,567.1     1,328.8          32.3
-mub_fe    10,215     1,210      1,276.8     1,372.0          17.5
-mub_acq   62,498     15,699     14,626.1    922.6            19.7
-mub_cir   41,459     8,123      12,278.5    1,450.1          7.8
-mub_fp    50,250     8,860      7,134.8     1,314.7          21.6
-mub_rake  109,567    23,381     17,374.8    55.3             31.3
-mub_rx    15,094     3,764      4,391.1     1,434.1          -0.1
-mub_top   320,343    68,180     63,791.3    730.3            17.5
+mub_host  13,127     3,051      1,826.2     753.6            38.4
+mub_tx    36,126     6,433      6,903.6     1,193.7          32.3
+mub_fe    10,138     1,210      1,266.1     1,373.3          17.5
+mub_acq   64,248     15,706     14,835.5    621.3            19.7
+mub_cir   41,906     8,123      12,314.7    1,428.9          7.8
+mub_fp    49,759     8,860      7,095.5     1,298.5          21.6
+mub_rake  109,870    23,373     17,354.3    93.2             31.3
+mub_rx    15,935     4,014      4,516.4     1,476.9          -0.1
+mub_sts   58,199     6,553      7,275.1     964.0            17.5
+mub_top   382,504    77,150     71,702.9    723.9            17.5
 ========  =========  =========  ==========  ===============  ==============
 
-The area includes the 66 macros of mub_top. The worst setup paths of
-mub_top are given in the following table.
+The area includes the 66 macros of mub_top. mub_tx holds a second AES
+core and chip generator of its own, so mub_top holds two of each. The
+worst setup paths of mub_top are given in the following table.
 
 =========  =====  =================================  ==========================
 Slack      Cells  Start                              End
 =========  =====  =================================  ==========================
-730.3      12     i_paddr[3]                         o_prdata[10]
-841.5      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
+723.9      13     i_paddr[8]                         o_prdata[3]
+819.8      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
                   .wr_addr_r[2]                      u_acq.u_golay.g_stage[8]
-988.9      8      i_tx_tlast                         u_tx.u_fifo.look_r[0][18]
+1,010.5    14     i_tx_tlast                         u_tx.u_fifo.look_r[1][17]
 =========  =====  =================================  ==========================
 
 The first is the APB read path, which passes from the address to the read
 data within one clock and so carries both port budgets. The second runs
 from a delay-line address counter of mub_acq to the read address of a macro
 (equal counters of several delay lines are merged in synthesis). The worst
-path of a unit alone is in mub_rake, between registers of the combining
-multipliers (u_mrc.w_r to u_mrc.p_ii_r, 44 cells), with 55.3 ps of slack.
-The interpolated finger weights added this path. In mub_top the worst
-path between registers of mub_rake is a different one, into the pilot
-loop's correlation product (u_track.corr_prod_r), with 1,667.4 ps of
-slack. The hold slack of -0.1 ps in mub_rx alone (total -3.8 ps) is
-within the accuracy of a timing without wires and does not appear in
-mub_top or in the layout of mub_rx (Mirabilite-UWB layout and sign-off,
-section 3).
+path of a unit alone is in mub_rake, from the input i_rxhdr into
+end_blocks_r (36 cells), with 93.2 ps of slack after the input budget of
+30% of the period. Its worst path between registers runs into the pilot
+loop (u_track.sin_r to u_track.p_as_r, 44 cells), with 186.8 ps. The
+worst path of mub_sts alone is an input-to-output path (964.0 ps), and
+its worst path between registers, in the first-path search (u_fp.ctrl_r
+to u_fp.thr_r, 24 cells), has 1,982.2 ps. The hold slack of -0.1 ps in
+mub_rx alone (total -3.7 ps) is within the accuracy of a timing without
+wires and does not appear in mub_top or in the layout of mub_rx
+(Mirabilite-UWB layout and sign-off, section 4).
 
 6 Structural checks
 ===================
@@ -183,20 +187,24 @@ array of flops exceeds 4,096 bits. Flop arrays are found by instance name,
 so a large store written as many separately named registers would not be
 found. The largest arrays of flops are given in the following table.
 
-===================================  ======
-Array                                Bits
-===================================  ======
-u_fp.mag_r                           3,200
-u_rake.u_mrc.buf_r                   2,496
-u_tx.u_spread.v_re_r, v_im_r         2,304
-u_acq.u_golay.g_stage[3]             1,546
-===================================  ======
+===================================================  ======
+Array                                                Bits
+===================================================  ======
+u_fp.pair_sum_r                                      3,328
+u_fp.mag_r                                           3,200
+u_rake.u_mrc.buf_r                                   2,496
+u_sts.u_corr.acc_re_r, acc_im_r                      1,408 each
+u_acq.u_golay.g_stage[3].u_delay.g_flops.line_r      1,386
+u_tx.u_spread.v_re_r, v_im_r                         1,152 each
+===================================================  ======
 
 7 Not run
 =========
 
-The following steps belong to the release (make pnr) and were not run
-here:
+The following steps belong to make pnr and are not part of the results
+above. Their results on the same commit are given in Mirabilite-UWB
+layout and sign-off, sections 4 and 6, where the first three were run on
+each unit and the last on the netlist of mub_top.
 
 * placement, clock tree synthesis and routing, so no slack includes
   extracted wires or a real clock tree;
