@@ -392,7 +392,10 @@ A write of CMD.COMMIT or CMD.COMMIT_AT in access clock a copies the shadow
 bank into the pending bank at once, with the mode (boundary or timed) and,
 for COMMIT_AT, the value of COMMIT_TIME. A request made while another is
 pending replaces its contents, mode and time. If both bits are written
-together the request is timed.
+together the request is timed. A request whose access clock is the clock
+in which the pending commit is applied replaces nothing. The earlier
+request's bank is applied in that clock, and the new request becomes the
+pending commit, applied later by the rules below.
 
 A pending commit is applied in clock c when every one of these holds:
 
@@ -695,10 +698,12 @@ K, TX_V and RX_V each have a written flag in the shadow bank. A write to
 any of the four words of a value sets its flag, whatever its strobes. A
 commit request (5.4) ORs the three flags into the pending bank, so that a
 request that replaces a pending one keeps the flags of the earlier
-request, and clears them in the shadow bank. Applying the commit copies
-every flagged value to the active bank and clears the pending flags. A
-value whose flag is clear keeps its active value, with every advance it
-has made. The active key cannot be read.
+request, and clears them in the shadow bank. A request in the clock of an
+application carries only the shadow flags, because the applied request has
+used its own. Applying the commit copies every flagged value to the active
+bank and clears the pending flags. A value whose flag is clear keeps its
+active value, with every advance it has made. The active key cannot be
+read.
 
 STATUS.STS_READY is set when the active key was loaded by a commit and
 both TX_V and RX_V were loaded by that commit or a later one. Reset
