@@ -365,22 +365,33 @@ sts_rx_abort_readout    an abort 0 to 120 clocks into the read-out, with no
                         result, then the same frame in full
 sts_rx_stray            an SFD with no frame start after reset, which starts
                         no check, then a frame
-sts_rx_null_energy      the two samples of every chip cancel at lag zero, so E is
-                        zero, E' is 1 and the quality is limited to 255
+sts_rx_null_energy      the two samples of every chip cancel at lag zero, so only
+                        the odd pair parity holds energy and the sequence is
+                        found at lag -1
+sts_rx_cancel_pairs     an attack without the key whose pairs cancel at lag zero
+                        and correlate at the odd lags, four segments, STS_FAIL
+                        with zero fields
+sts_rx_gap_energy       energy only in the 56 samples before each of two
+                        segments, STS_FAIL with zero fields
+sts_rx_silent           every sample zero, so E is zero, E' is 1 and no lag
+                        passes
 sts_rx_randinit         sts_rx_seg1 from a random two-state start of mub_sts
 ======================  ========================================================
 
-All 28 runs passed at 96a7910 in ``make test-sim TESTS=unit_sts``. In
-the coverage build of make coverage, run through its script
+The 31 sts_rx runs passed at b89d66b in make test-sim TESTS=unit_sts, and
+all 50 of unit_sts passed on a clean copy of a73b33d. In the coverage
+build of make coverage, run through its script
 (dv/coverage/run_coverage.py) with the list unit_sts alone and the first
-seed of each entry, mub_sts, mub_sts_corr and mub_sts_fp reached 100 % of
-their lines and branches at 8fcb781, with the read-out's unreachable
-default left out. The multipath cases record the frame again from the
-model with the second path added (sts_rx_case.py --early). No recorded
-frame has a sampling drift, so tl.drift reaches only the arithmetic of
-drift_corr here. A real clock offset, the early copy of an attack and the
-rate of early first paths are left to the top-level tests and to make
-target-sts.
+seed of each entry at b89d66b, mub_sts and mub_sts_corr reached 100 % of
+their lines and branches, and mub_sts_fp all 174 lines and 79 of its 80
+branches, with the read-out's unreachable default left out. The branch not
+reached is the upper limit of the quality at 255, which the energy
+reference of section 4.1 makes unreachable (section 5.4). The multipath
+cases record the frame again from the model with the second path added
+(sts_rx_case.py --early). No recorded frame has a sampling drift, so
+tl.drift reaches only the arithmetic of drift_corr here. A real clock
+offset, the early copy of an attack and the rate of early first paths are
+left to the top-level tests and to make target-sts.
 
 The unit synthesized alone with its generator and AES core (make
 synth-sts) at 0be82a2 has the figures given in the following table.
