@@ -5,7 +5,7 @@ Mirabilite-UWB layout and sign-off
 1 Flow
 ======
 
-The design synthesizes to about 386,000 cells with 66 register-file
+The design synthesizes to about 400,000 cells with 66 register-file
 macros, which is far past the 40,000 cells that the layout flow takes
 whole. It is therefore laid out unit by unit. Each of the nine units is
 synthesized alone, then placed, given its clock tree and routed on ASAP7
@@ -172,22 +172,33 @@ mub_rake  left edge                         u_store rows 0 to 2
 =================
 
 The results of each unit are given in the following tables, each measured
-by make pnr-UNIT with BUILD=build/layout and two cores (PNR_CORES=2).
-mub_sts was laid out from an export of commit 353e408 (RTL tree d61d53c,
-named by PNR_SRC), which holds the last change of its correlator. The other units were laid out from
-commit c4f5989 (RTL tree a9decfe). Their netlists, synthesized again from
-commit 353e408 by the same script, are identical byte for byte to the
-ones laid out, so their layouts are those of commit 353e408. Cells are
-the placed standard cells without fill, tap and decap cells, and every
-die is square.
+by make pnr-UNIT with BUILD=build/layout. mub_sts was laid out on three
+cores from an export of commit 9ca036b (RTL tree 09b3a35, named by
+PNR_SRC), whose RTL is final. The other units were laid out on two cores
+(PNR_CORES=2) from commit c4f5989 (RTL tree a9decfe). Their netlists,
+synthesized again from commit 353e408 by the same script, are identical
+byte for byte to the ones laid out. From commit 353e408 to 9ca036b only
+the correlator of mub_sts changed, and the netlist of mub_tx, which reads
+the file list of mub_sts, was synthesized again from 9ca036b with the
+same result. The layouts of these eight units are therefore those of
+commit 9ca036b. Cells are the placed standard cells without fill, tap
+and decap cells, and every die is square.
 
 Every netlist differs from that of release 1.0, so every unit was laid
 out again. The netlists of mub_fe, mub_cir and mub_fp, whose own RTL did
 not change, differ because their configuration port (i_cfg) grew from 128
-to 131 bits. A first layout of mub_sts from commit c4f5989, before the
-last change of its correlator, also routed with no violation and
-positive slack at both corners (60,615 cells, setup 985.1 ps at WC, hold
-4.9 ps at BC), and its routed netlist was equal to its RTL.
+to 131 bits. Two earlier layouts of mub_sts, made before the last
+changes of its correlator, also routed with no violation, with positive slack at
+both corners and a routed netlist equal to its RTL. They are given in
+the following table.
+
+=======  ========  ========  ========  =======  =======
+Commit   Placed    Setup WC  Setup BC  Hold WC  Hold BC
+         cells     (ps)      (ps)      (ps)     (ps)
+=======  ========  ========  ========  =======  =======
+c4f5989  60,615    985.1     1,071.5   36.7     4.9
+353e408  63,469    842.9     999.7     37.7     6.2
+=======  ========  ========  ========  =======  =======
 
 The size and route of each unit are given in the following table.
 
@@ -201,7 +212,7 @@ mub_rx    20,340    8       109.32    0           0      251
 mub_tx    41,509    8       122.46    0           0      441
 mub_cir   55,682    24      180.70    0           0      357
 mub_fp    54,626    0       137.19    0           0      198
-mub_sts   63,469    0       138.86    0           0      223
+mub_sts   62,208    0       136.96    0           0      332
 mub_acq   72,972    20      224.10    0           0      756
 mub_rake  141,189   6       233.34    0           0      1,457
 ========  ========  ======  ========  ==========  =====  ========
@@ -220,7 +231,7 @@ mub_rx    1,200.5   38.6     1,478.8   7.1      equal        28
 mub_tx    1,146.2   39.5     1,477.4   7.0      equal        55
 mub_cir   1,326.9   36.6     1,723.6   6.8      equal        21
 mub_fp    1,483.4   37.2     1,791.3   6.0      equal        177
-mub_sts   842.9     37.7     999.7     6.2      equal        321
+mub_sts   837.1     35.6     998.1     5.9      equal        231
 mub_acq   606.6     23.4     1,393.7   4.6      equal        85
 mub_rake  111.2     28.7     1,160.4   5.3      equal        152
 ========  ========  =======  ========  =======  ===========  =========
@@ -228,8 +239,8 @@ mub_rake  111.2     28.7     1,160.4   5.3      equal        152
 Every unit meets the requirements of the release: every net is routed
 with no router violation, setup and hold slack from extracted wires is
 positive at both corners, and the routed netlist is equal to the RTL. The
-flow time is the wall time of the layout flow on two cores
-of a machine shared with other jobs, and varies with its load. mub_rake
+flow time is the wall time of the layout flow on two cores (three for
+mub_sts) of a machine shared with other jobs, and varies with its load. mub_rake
 met these figures at the second attempt, with the cell padding of
 section 2 (section 7.3).
 
@@ -285,27 +296,27 @@ control outputs are o_pready, o_pslverr, o_irq, o_tx_tready,
 o_rx_tvalid, o_dac_valid, o_rf_tx_en, o_rf_rx_en, o_gain and o_ant_sel.
 
 The results are given in the following table, measured by make pnr-gate
-on commit 353e408 with BUILD=build/layout, from 00:13 UTC on a shared
+on commit 9ca036b with BUILD=build/layout, from 00:33 UTC on a shared
 machine. The netlist is identical byte for byte to that of make synth on
 the same commit.
 
 =====================================  ===============  =======  ==========
 Check                                  Netlist          Result   Run time
 =====================================  ===============  =======  ==========
-top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   9 s
-                                       382,504 cells
+top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   5 s
+                                       398,617 cells
 start from X (pnr-gate-xstart)         the same         passed   3 s
 =====================================  ===============  =======  ==========
 
-On commit 70d2620, the RTL of release 1.0, the same checks passed on a
-netlist of 320,343 cells.
+On commit 353e408 the same checks passed on a netlist of 382,504 cells,
+and on commit 70d2620, the RTL of release 1.0, on one of 320,343 cells.
 
 In the start from X, every control output was known from the first clock
 of reset on, held the values of the interface specification in the clock
 in which i_rst_n rose and stayed known through the 64 idle clocks.
 
 Both checks were shown to fail on the netlist of release 1.0, and this
-was not repeated on commit 353e408. With o_pslverr tied low in a copy of
+was not repeated on commit 9ca036b. With o_pslverr tied low in a copy of
 the netlist, a deliberate test bug that is not part of the design,
 top_regs reports eight errors. With no reset clock (the testbench parameter
 RESET_CLOCKS set to 0), the start from X reports every control output
@@ -489,8 +500,9 @@ The following are open, each with its reason.
   delays should count the sending unit's own clock tree is a matter of
   the constraints, which were kept.
 - The hold slack at the fast corner is 4.6 to 11.0 ps. In mub_acq it is
-  4.6 ps and in mub_sts it was 4.9 ps on its first layout, both below the
-  repair margin of 5 ps that is kept for the extracted wires (section 2).
+  4.6 ps, and in the first layout of mub_sts it was 4.9 ps, both below
+  the repair margin of 5 ps that is kept for the extracted wires
+  (section 2).
 
 9 Not run
 =========
@@ -505,7 +517,7 @@ The following steps were not run:
   by make pnr-UNIT from the commits of section 4 as their RTL became
   final, and make pnr-gate was run alone (section 6);
 * the layout flow with a second seed on any unit but mub_acq;
-* the deliberate test bugs of section 6 on the netlist of commit 353e408;
+* the deliberate test bugs of section 6 on the netlist of commit 9ca036b;
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
 * the equivalence of the synthesized netlist of mub_top against the RTL

@@ -126,9 +126,12 @@ error of the synthesis run.
 5 Results
 =========
 
-The results are measured by make synth and make synth-units on commit
-353e408 of 2026-12-21, run from 00:09 UTC on a shared machine with 2
-synthesis threads (SYNTH_THREADS=2).
+The rows of mub_top and mub_sts are measured by make synth and make
+synth-sts on commit 9ca036b of 2026-12-21, whose RTL is final, run from
+00:27 UTC with one synthesis thread (SYNTH_THREADS=1). The other rows are
+measured by make synth-units on commit 353e408, run from 00:09 UTC with
+two threads. From commit 353e408 to 9ca036b only the correlator of
+mub_sts changed. Both runs were made on a shared machine.
 
 Setup slack is the synthesis tool's static timing of the netlist at the slow
 corner, with wire loads estimated from the area and an ideal clock. Hold
@@ -147,21 +150,25 @@ mub_cir   41,906     8,123      12,314.7    1,428.9          7.8
 mub_fp    49,759     8,860      7,095.5     1,298.5          21.6
 mub_rake  109,870    23,373     17,354.3    93.2             31.3
 mub_rx    15,935     4,014      4,516.4     1,476.9          -0.1
-mub_sts   58,199     6,553      7,275.1     964.0            17.5
-mub_top   382,504    77,150     71,702.9    723.9            17.5
+mub_sts   56,473     6,497      7,070.9     958.8            17.5
+mub_top   398,617    77,094     73,625.7    713.3            17.5
 ========  =========  =========  ==========  ===============  ==============
 
-The area includes the 66 macros of mub_top. mub_tx holds a second AES
-core and chip generator of its own, so mub_top holds two of each. The
-worst setup paths of mub_top are given in the following table.
+The area includes the 66 macros of mub_top. On commit 353e408 the same
+run gave mub_top 382,504 cells and 71,702.9 um2, with 723.9 ps of setup
+slack. mub_top grew by 16,113 cells to commit 9ca036b, although mub_sts
+alone shrank by 1,726 and no other RTL changed. The cause was not traced.
+mub_tx holds a second AES core and chip generator of its own, so mub_top
+holds two of each. The worst setup paths of mub_top are given in the
+following table.
 
 =========  =====  =================================  ==========================
 Slack      Cells  Start                              End
 =========  =====  =================================  ==========================
-723.9      13     i_paddr[8]                         o_prdata[3]
-819.8      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
+713.3      12     i_paddr[5]                         o_prdata[0]
+789.0      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
                   .wr_addr_r[2]                      u_acq.u_golay.g_stage[8]
-1,010.5    14     i_tx_tlast                         u_tx.u_fifo.look_r[1][17]
+826.4      14     i_tx_tkeep[1]                      u_tx.u_fifo.look_r[0][15]
 =========  =====  =================================  ==========================
 
 The first is the APB read path, which passes from the address to the read
@@ -172,9 +179,9 @@ path of a unit alone is in mub_rake, from the input i_rxhdr into
 end_blocks_r (36 cells), with 93.2 ps of slack after the input budget of
 30% of the period. Its worst path between registers runs into the pilot
 loop (u_track.sin_r to u_track.p_as_r, 44 cells), with 186.8 ps. The
-worst path of mub_sts alone is an input-to-output path (964.0 ps), and
-its worst path between registers, in the first-path search (u_fp.ctrl_r
-to u_fp.thr_r, 24 cells), has 1,982.2 ps. The hold slack of -0.1 ps in
+worst path of mub_sts alone is an input-to-output path (958.8 ps), and
+its worst path between registers, in the first-path search (u_fp.s1_im_r
+to u_fp.s2_mag_r, 22 cells), has 1,900.7 ps. The hold slack of -0.1 ps in
 mub_rx alone (total -3.7 ps) is within the accuracy of a timing without
 wires and does not appear in mub_top or in the layout of mub_rx
 (Mirabilite-UWB layout and sign-off, section 4).
@@ -182,8 +189,8 @@ wires and does not appear in mub_top or in the layout of mub_rx
 6 Structural checks
 ===================
 
-The netlist of mub_top holds no latch and no combinational loop, and no
-array of flops exceeds 4,096 bits. Flop arrays are found by instance name,
+The netlist of mub_top on commit 9ca036b holds no latch and no
+combinational loop, and no array of flops exceeds 4,096 bits. Flop arrays are found by instance name,
 so a large store written as many separately named registers would not be
 found. The largest arrays of flops are given in the following table.
 
