@@ -2048,6 +2048,32 @@ module tb_host;
       end
     end
 
+    // Passing receive result when the draws gave none
+    // Seeds whose draws never made the receive side ready end with one
+    // loaded session and one passing result, so every seed checks an RX_V
+    // advance against the model on every simulator.
+    if (rnd_rx_advances == 0) begin
+      wr(A_CMD, C_ABORT);
+      wait_clocks(5);
+      for (int v = 0; v < 3; v++) begin
+        for (int w = 0; w < 4; w++) begin
+          wr(A_STS_KEY0 + 12'(16 * v + 4 * w), (v > 0 && w == 3) ? 32'd0 : $urandom, 4'hF);
+        end
+      end
+      wr(A_CMD, C_COMMIT);
+      wait_clocks(5);
+      wr(A_CMD, C_RX_START);
+      wait_clocks(2);
+      if (rx_cmd.arm && !rnd_rx_frame) pulse(EV_ACQUIRED);
+      wait_clocks(2);
+      to_clock(cyc + 1);
+      sts_res.valid = 1'b1;
+      sts_res.fail  = !sts_rx.ok;
+      @(negedge clk);
+      sts_res = '0;
+      wait_clocks(2);
+    end
+
     // Drain: end any frame, then every accepted command has left one record
     wr(A_CMD, C_ABORT);
     wait_clocks(5);
