@@ -196,6 +196,16 @@ The two branches not hit are the energy floor of mub_sts_fp (a frame
 whose energy is zero) and the saturation of the quality at 255. They are
 gaps of the tests and are not excluded.
 
+A second ``make ci`` run, from a fresh clone of commit 86ebdd3 with six
+job slots, measured 99.2% of lines (5791/5835) and 98.1% of branches
+(2483/2531), with all 129 listed cover points hit (39 of them STS
+points) and the STS unit at 752/752 lines and 457/459 branches, the same
+two branches missed. The target failed in that run, because host_random
+(seed 1) failed in the Verilator build only. Its end check requires an
+advance of both STS counters, and the random draws of that build gave
+none of the receive counter. That run added no data, and the failure is
+not listed as a known issue.
+
 5 Failures and gaps
 ===================
 
