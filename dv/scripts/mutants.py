@@ -189,7 +189,7 @@ def prove_equivalent(row, work):
     """A survivor with a proof script counts as equivalent when the proof passes
     and the same script tells the row's control edit apart."""
     proofs = ROOT / "dv" / "formal" / "mutants"
-    if not any((proofs / f"{row['id']}{ext}").exists() for ext in (".sby", ".eqy")):
+    if not any((proofs / f"{row['id']}{ext}").exists() for ext in (".sby", ".ys", ".eqy")):
         return row["id"], "SURVIVED", row["test"]
     for extra in ([], ["--control"]):
         result = subprocess.run([sys.executable, str(proofs / "prove.py"), row["id"],

@@ -6,8 +6,9 @@
 
 For each row id the script applies the row of dv/mutants/mutants.tsv to a copy
 of its file in the build folder and runs the row's proof script, Mxx.sby
-(SymbiYosys on a miter) or Mxx.eqy (eqy). In a .sby proof the copy's module
-gets the suffix _mutant, so both versions can be read together. If the row's
+(SymbiYosys on a miter), Mxx.ys (a Yosys miter written as AIGER, which ABC's
+dprove then decides) or Mxx.eqy (eqy). In a .sby or .ys proof the copy's
+module gets the suffix _mutant, so both versions can be read together. If the row's
 line no longer holds its text, the nearest line that does is used and reported.
 
 --control applies the row's control edit instead, a change that is known to
@@ -42,12 +43,14 @@ CONTROLS = {
 PASS_TEXT = {
     ".sby": re.compile(r"DONE \(PASS, rc=0\)"),
     ".eqy": re.compile(r"Successfully proved designs equivalent"),
+    ".ys": re.compile(r"^Networks are equivalent\.", re.M),
 }
 
 # A control run counts only when the tool finds a difference, not on an error
 DIFF_TEXT = {
     ".sby": re.compile(r"DONE \(FAIL, rc=2\)"),
     ".eqy": re.compile(r"Failed to prove equivalence of partition"),
+    ".ys": re.compile(r"^Networks are not equivalent\.", re.M),
 }
 
 
@@ -87,7 +90,8 @@ def prove(ident, build, control, timeout):
     row = read_row(ident)
     if row is None:
         return "ERROR", "no such row"
-    scripts = [p for p in (HERE / f"{ident}.sby", HERE / f"{ident}.eqy") if p.exists()]
+    scripts = [p for p in (HERE / f"{ident}{ext}" for ext in (".sby", ".ys", ".eqy"))
+               if p.exists()]
     if len(scripts) != 1:
         return "ERROR", "no proof script for this row"
     script = scripts[0]
@@ -98,7 +102,7 @@ def prove(ident, build, control, timeout):
     work.mkdir(parents=True)
 
     source = ROOT / row["file"]
-    suffix = "_mutant" if script.suffix == ".sby" else ""
+    suffix = "_mutant" if script.suffix in (".sby", ".ys") else ""
     mutant = work / (source.stem + suffix + source.suffix)
     line = find_line(source, int(row["line"]), row["old"])
     if line is None:
@@ -115,12 +119,20 @@ def prove(ident, build, control, timeout):
     text = script.read_text().replace("@ROOT@", str(ROOT)).replace("@MUTANT@", str(mutant))
     job = work / script.name
     job.write_text(text)
-    tool = "sby" if script.suffix == ".sby" else "eqy"
+    tool = {".sby": "sby", ".eqy": "eqy", ".ys": "yosys-abc"}[script.suffix]
+    steps = [[tool, "-f", job.name]]
+    if script.suffix == ".ys":
+        # The miter is written by Yosys and decided by ABC's dprove
+        steps = [["yosys", "-q", "-l", "miter.log", job.name],
+                 [tool, "-c", "read_aiger miter.aig; strash; print_stats; dprove"]]
     log = work / "proof.log"
     try:
         with log.open("w") as out:
-            result = subprocess.run([tool, "-f", job.name], cwd=work, stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
+            for step in steps:
+                result = subprocess.run(step, cwd=work, stdout=out,
+                                        stderr=subprocess.STDOUT, timeout=timeout)
+                if result.returncode != 0:
+                    break
     except subprocess.TimeoutExpired:
         return "FAIL", f"no result within {timeout} s"
     text = log.read_text(errors="replace")
