@@ -97,6 +97,11 @@ package mub_pkg;
   localparam int STS_TOL_W       = 11;
   localparam int STS_QUAL_W      = 8;
 
+  // Angle of arrival: phases and angles in 2^-16 cycle
+  localparam int AOA_ANGLE_W     = 16;
+  localparam int AOA_MAG_W       = 16;
+  localparam int AOA_LOG2N_W     = 4;
+
   // ---------------------------------------------------------------------------
   // Pipeline contracts
   // ---------------------------------------------------------------------------
@@ -149,6 +154,11 @@ package mub_pkg;
     logic signed [TAP_W-1:0] im;
   } cplx16_t;
 
+  typedef struct packed {
+    logic signed [STS_ACC_W-1:0] re;
+    logic signed [STS_ACC_W-1:0] im;
+  } cplx22_t;
+
   // ---------------------------------------------------------------------------
   // Frame settings (one bank) and live settings
   // ---------------------------------------------------------------------------
@@ -169,6 +179,7 @@ package mub_pkg;
     logic [23:0] turnaround_delay;
     logic        sts_mode;
     logic [1:0]  sts_seg;
+    logic        aoa_mode;
   } mub_cfg_s;
 
   typedef struct packed {
@@ -362,6 +373,48 @@ package mub_pkg;
 
   // Fields of an STS packet as written, valid with its rx_evt.frame_done
   typedef mub_sts_res_s mub_rx_sts_s;
+
+  // ---------------------------------------------------------------------------
+  // Angle of arrival
+  // ---------------------------------------------------------------------------
+  // STS lag values of the first path on each port, with the STS result.
+  // path is clear when no lag crossed the threshold.
+  typedef struct packed {
+    logic    valid;
+    logic    path;
+    cplx22_t port0;
+    cplx22_t port1;
+  } mub_aoa_lag_s;
+
+  // AOA_CFG, AOA_CAL and AOA_CAL_CTRL; cal_start is a one-clock request
+  typedef struct packed {
+    logic        [    AOA_MAG_W-1:0] spacing;
+    logic signed [  AOA_ANGLE_W-1:0] cal_phase;
+    logic                            cal_start;
+    logic                            cal_load;
+    logic        [  AOA_LOG2N_W-1:0] cal_log2n;
+  } mub_aoa_ctrl_s;
+
+  // Calibration state; done is a one-clock event, load is set with done
+  // when the run was started with LOAD
+  typedef struct packed {
+    logic                           busy;
+    logic                           done;
+    logic                           load;
+    logic signed [ AOA_ANGLE_W-1:0] mean;
+    logic        [             7:0] coherence;
+  } mub_aoa_cal_s;
+
+  // AoA fields of an STS result and packet. frame marks an AoA frame.
+  typedef struct packed {
+    logic                           frame;
+    logic                           invalid;
+    logic                           clip;
+    logic signed [ AOA_ANGLE_W-1:0] pdoa;
+    logic signed [ AOA_ANGLE_W-1:0] angle;
+    logic        [   AOA_MAG_W-1:0] mag0;
+    logic        [   AOA_MAG_W-1:0] mag1;
+  } mub_aoa_res_s;
 
   // ---------------------------------------------------------------------------
   // Channel estimate readout

@@ -299,7 +299,8 @@ package mub_reg_pkg;
       turnaround_en: 1'b0,
       turnaround_delay: 24'd0,
       sts_mode: 1'b0,
-      sts_seg: 2'd0
+      sts_seg: 2'd0,
+      aoa_mode: 1'b0
   };
 
   // ---------------------------------------------------------------------------
