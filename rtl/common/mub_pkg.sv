@@ -377,11 +377,14 @@ package mub_pkg;
   // ---------------------------------------------------------------------------
   // Angle of arrival
   // ---------------------------------------------------------------------------
-  // STS lag values of the first path on each port, with the STS result.
-  // path is clear when no lag crossed the threshold.
+  // STS lag values at the first path's peak on each port, with the STS
+  // result. path is clear when no lag crossed the threshold, and other_ok is
+  // set when the lag of the port that was not the frame's own passes the
+  // threshold against its own energy reference.
   typedef struct packed {
     logic    valid;
     logic    path;
+    logic    other_ok;
     cplx22_t port0;
     cplx22_t port1;
   } mub_aoa_lag_s;
