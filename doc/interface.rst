@@ -41,7 +41,7 @@ o_dac_valid     out    3       DAC lane valids
 o_dac_re        out    3 x 6   DAC in-phase samples, lane k in [k]
 o_dac_im        out    3 x 6   DAC quadrature samples
 o_gain          out    6       amplifier gain word
-o_ant_sel       out    1       antenna port of the current frame
+o_ant_sel       out    1       antenna port, switched within an AoA frame
 o_rf_tx_en      out    1       RF transmit enable
 o_rf_rx_en      out    1       RF receive enable
 ==============  =====  ======  ================================================
@@ -133,21 +133,27 @@ Bit    Name                 Set when
 5      SHORT_EST            an early SFD shortened the channel estimate
 6      TS_INVALID           the timestamp could not be formed
 7      STS_FAIL             the STS check of an STS frame failed (5.11)
+8      AOA_INVALID          an AoA frame gave no valid angle of arrival
+                            (5.12.2)
 =====  ===================  ==================================================
 
 An STS frame has no header, so its packet holds only the four trailer
 words. The rate code, MAC header length and payload length are zero, and
-the STS result takes two fields that such a frame does not otherwise use,
-as given in the following table. The packet is written when both the
+the STS and angle-of-arrival results take fields that such a frame does
+not otherwise use, as given in the following table. The packet is written when both the
 preamble timestamp and the STS result are known, or at once when an abort
 closes the frame.
 
 =====  ========  =============================================
 Word   Bits      Content in an STS frame
 =====  ========  =============================================
+1      16        AOA_CLIP, the sine of the angle was limited
+                 (5.12.2)
 1      31:20     STS_DIFF, STS first path less the RX
                  timestamp, signed, 1/64 sample (5.11)
 2      23:16     STS quality (5.11)
+3      15:0      ANGLE, angle of arrival, signed, 2^-16 cycle
+                 (5.12.2)
 =====  ========  =============================================
 
 The packets pass through a receive buffer of 512 words of 32 bits. A
@@ -247,12 +253,14 @@ Offset   Name                  Access  Content
 0x040    RX_TS_HI              RO      last RX timestamp, upper fields
 0x044    RX_STS                RO      result of the last STS packet (5.11)
 0x048    RX_STS_CTR            RO      counter of the last STS packet
+0x04C    RX_AOA                RO      PDoA and angle of the last STS packet (5.12)
 0x050    TXS_INFO              RO      TX status record at the head (5.7)
 0x054    TXS_TIME_LO           RO      DAC-port SFD time, bits 31:0
 0x058    TXS_TIME_HI           RO      DAC-port SFD time, bits 39:32
 0x05C    TXS_ANT_TIME_LO       RO      antenna SFD time, bits 31:0
 0x060    TXS_ANT_TIME_HI       RO      antenna SFD time, bits 39:32
 0x064    TXS_POP               WO      any write removes the head record
+0x068    RX_AOA_INFO           RO      path magnitudes of the last STS packet
 0x080    FRAME_CFG             RW      shadow bank, frame format
 0x084    RF_CFG                RW      shadow bank, radio and receive mode
 0x088    ANT_DELAY             RW      shadow bank, antenna delays
@@ -273,6 +281,10 @@ Offset   Name                  Access  Content
 0x0D4    CIR_RE                RO      real part of the bin, captures CIR_IM
 0x0D8    CIR_IM                RO      imaginary part, advances the bin
 0x0DC    CIR_INFO              RO      estimate summary
+0x0E0    AOA_CFG               RW      live antenna spacing (5.12)
+0x0E4    AOA_CAL               RW      live phase calibration
+0x0E8    AOA_CAL_CTRL          RW      calibration run control
+0x0EC    AOA_CAL_RES           RO      calibration run result
 0x100    STS_KEY0              WO      shadow bank, key K, word 0
 0x104    STS_KEY1              WO      shadow bank, key K, word 1
 0x108    STS_KEY2              WO      shadow bank, key K, word 2
@@ -310,10 +322,12 @@ STATUS                19:16    TXS_COUNT         0          records in the TX st
 STATUS                20       RF_TX_EN          0          o_rf_tx_en
 STATUS                21       RF_RX_EN          0          o_rf_rx_en
 STATUS                22       STS_READY         0          key and both counter values loaded (5.11)
+STATUS                23       AOA_CAL_BUSY      0          a calibration run is in progress (5.12.4)
 FRAME_CFG             2:0      RATE              3          rate code of transmitted frames, 0 to 5
 FRAME_CFG             8:4      MHR_LEN           0          MAC header octets, 0 to 16
 FRAME_CFG             12       STS_MODE          0          send and receive STS frames
 FRAME_CFG             14:13    STS_SEG           0          STS segments, 0 to 2 for 1, 2 or 4
+FRAME_CFG             15       AOA_MODE          0          receive STS frames as AoA frames (5.12)
 FRAME_CFG             23:16    N_REP             10         preamble pairs N_rep, 16 to 128 (16)
 FRAME_CFG             30:24    N_CIR             8          estimate pairs N_cir, even, 2 to 64
 RF_CFG                0        ANT_SEL           0          antenna port
@@ -342,6 +356,12 @@ RX_TS_HI              31:16    FP_OFFSET         0          first-path offset ah
 RX_STS                11:0     DIFF              0          STS_DIFF of the last STS packet, signed
 RX_STS                23:16    QUALITY           0          STS quality of the last STS packet
 RX_STS                24       FAIL              0          STS_FAIL of the last STS packet
+RX_STS                25       AOA_INVALID       0          AOA_INVALID of the last STS packet
+RX_STS                26       AOA_CLIP          0          AOA_CLIP of the last STS packet
+RX_AOA                15:0     PDOA              0          PDoA of the last STS packet, signed, 2^-16 cycle
+RX_AOA                31:16    ANGLE             0          angle of arrival of the last STS packet, signed, 2^-16 cycle
+RX_AOA_INFO           15:0     MAG0              0          first-path magnitude on port 0, lag units / 64
+RX_AOA_INFO           31:16    MAG1              0          first-path magnitude on port 1, lag units / 64
 RX_STS_CTR            31:0     CTR               0          RX_V[31:0] used by the last STS packet
 ACT_STS_TX_CTR        31:0     CTR               0          active TX_V[31:0], advanced at each STS start
 ACT_STS_RX_CTR        31:0     CTR               0          active RX_V[31:0], advanced by each passed frame
@@ -352,6 +372,14 @@ CIR_INFO              9:0      PEAK_BIN          0          bin of the largest m
 CIR_INFO              22:16    PAIRS             0          pairs accumulated, est.pairs
 CIR_INFO              24       VALID             0          the estimate can be read
 CIR_INFO              25       reserved          0          reads zero
+AOA_CFG               15:0     SPACING           8000       wavelength over antenna spacing, unsigned 2.14 (2.0)
+AOA_CAL               15:0     PHASE             0          phase subtracted from every PDoA, signed, 2^-16 cycle
+AOA_CAL_CTRL          0        START             0          start a calibration run, reads zero
+AOA_CAL_CTRL          1        LOAD              0          copy the run's MEAN into AOA_CAL when it completes
+AOA_CAL_CTRL          7:4      LOG2N             0          the run takes 2^LOG2N frames, 9 to 15 act as 8
+AOA_CAL_RES           15:0     MEAN              0          mean raw PDoA of the last run, signed, 2^-16 cycle
+AOA_CAL_RES           23:16    COHERENCE         0          length of the mean phasor of the last run, 1/256
+AOA_CAL_RES           31       DONE              0          a run has completed since the last START
 STS_KEYi              31:0     KEY               0          key bytes 4i to 4i + 3, byte 4i in bits 31:24
 STS_TX_Vi             31:0     TX_V              0          TX_V bytes 4i to 4i + 3, byte 4i in bits 31:24
 STS_RX_Vi             31:0     RX_V              0          RX_V bytes 4i to 4i + 3, byte 4i in bits 31:24
@@ -362,6 +390,7 @@ metric of noise alone, FP_FACTOR the first-path threshold relative to the
 noise floor of the channel estimate, and AGC_TARGET the mean of
 re^2 + im^2 per ADC sample that the AGC aims at. The live registers reach
 o_live in the clock after the write and may be written at any time.
+AOA_CFG and AOA_CAL reach the AoA unit in the same way.
 
 5.3 Device time
 ---------------
@@ -529,7 +558,8 @@ in clock a + 1 and LISTEN from clock a + 2, when rx_cmd.arm rises again.
 o_rf_tx_en is high in TX_SEND, which lasts from the clock of tx_cmd.start
 through the clock of tx_stat.done (or of the refusal or the abort).
 o_rf_rx_en is high in LISTEN, RX_FRAME and REARM. o_ant_sel is the
-antenna port of the active bank, which cannot change during a frame.
+antenna port of the active bank, which cannot change during a frame. An
+AoA frame takes some of its segments on the other port (5.12.1).
 
 5.6 Delayed transmit
 --------------------
@@ -620,6 +650,7 @@ IRQ_STATUS  6    RX_TIMEOUT      the listen time-out ended listening
 IRQ_STATUS  7    COMMIT          a commit is applied
 IRQ_STATUS  8    ABORT           an ABORT command is accepted
 IRQ_STATUS  9    ERROR           any ERROR bit is set by its event
+IRQ_STATUS  10   AOA_CAL_DONE    a calibration run completes (5.12.4)
 ERROR       0    TXS_OVERFLOW    a TX status record was lost
 ERROR       1    CMD_IGNORED     a sequencer command was ignored
 ERROR       2    RX_DROPPED      rx_evt.dropped
@@ -776,6 +807,11 @@ a frame that passes. A frame that fails, or ends before its result, leaves
 RX_V unchanged. A frame that cannot reserve its trailer (section 4) is
 still checked and advances RX_V when it passes.
 
+In an AoA frame the check uses only the segments received on the frame's
+own port, and the result is given with the AoA result, a fixed number of
+clocks later (5.12.2). The clock of the result in this section is then
+the clock of that later result.
+
 STS_CTRL is read once per frame, when the search starts (STS unit
 description, section 6). A write applies to every frame whose search
 starts in a later clock. STS_THRESH and STS_FLOOR set the threshold,
@@ -826,4 +862,216 @@ reset                                       K, TX_V, RX_V, their flags, STS_READ
                                             RX_STS_CTR and STS_CTRL return to their reset
                                             values, and a frame in progress ends as in
                                             section 2
+==========================================  ===================================================
+
+5.12 Angle of arrival
+---------------------
+
+With FRAME_CFG.STS_MODE and FRAME_CFG.AOA_MODE both set in the active bank,
+every frame that is received is an AoA frame. The receiver takes some
+segments of the STS on the other antenna port, measures the phase
+difference of arrival (PDoA) of the STS first path between the two ports
+and converts it to an angle of arrival. The sender sends an ordinary STS
+frame (air interface specification, section 12.4), so AOA_MODE has no
+effect on transmit, and it has no effect without STS_MODE. A frame uses the
+bank latched at its start. The AoA unit description gives the arithmetic
+in full.
+
+5.12.1 Antenna pattern
+~~~~~~~~~~~~~~~~~~~~~~
+
+Let R be the frame's port (RF_CFG.ANT_SEL) and O the other port. The
+segments received on O are given in the following table. Every other
+segment is received on R.
+
+=====  ==================
+N_seg  Segments on port O
+=====  ==================
+1      none
+2      0
+4      1 and 2
+=====  ==================
+
+The last segment is therefore always received on R. A frame of one
+segment gives no angle. With four segments the O segments have the same
+mean time as the R segments, which cancels a phase that grows linearly
+over the frame, such as that of a residual carrier offset. With two
+segments it does not cancel. A residual offset of 1.8 kHz, the largest
+seen at -15 dB per sample in the acquisition tests (acquisition unit
+description, section 9), turns the 5,120 samples between the two
+segments into 3.3 degrees of PDoA,
+with a sign that depends on the frame's port. Four segments are therefore
+recommended for AoA frames.
+
+The chips of segment s start at sample x_s = sfd_idx + 1024 + 5120 s,
+where sfd_idx is the SFD reference sample of the tracked path (STS unit
+description, section 4.1). When segment s is received on another port
+than segment s - 1 (R before segment 0), o_ant_sel changes in the clock
+after the clock in which the front end's output carries sample x_s - 512
+on any lane. With the front-end latency of 7 clocks, the first ADC sample
+taken on the new port is x_s - 490, x_s - 489 or x_s - 488, depending on
+the lane. The correlator reads segment s from sample x_s - 56, so the
+antenna switch, the radio and the converter have 432 samples (432.7 ns)
+to settle. The change falls in the silent gap of the segment. A frame
+that returns to R does so in the same way at the start of its next R
+segment (x_1 - 512 for two segments, x_3 - 512 for four).
+
+In clock c, o_ant_sel is ANT_SEL of the active bank, inverted when the
+AoA unit holds port O in clock c and STATUS.STATE is RX_FRAME in clock c.
+A frame that ends early (an abort, a TX start that aborts the receiver,
+or the SFD of a next frame) therefore leaves o_ant_sel on R from the
+first clock outside RX_FRAME.
+
+The RX timestamp, the antenna delay of the frame and the trailer's
+antenna port are those of R, on which the preamble is received. Both
+ports are read at the lag of the STS path's peak on R, so the signal
+paths of the two ports (antenna, cable and switch) must have delays
+within a quarter sample (250 ps) of each other. ANT_DELAY0 and
+ANT_DELAY1 do not correct the phase.
+
+5.12.2 Result
+~~~~~~~~~~~~~
+
+The AoA unit receives the STS result of every STS frame (5.11.3) with
+the correlation values of both ports at the STS path's peak. In a frame
+that is not an AoA frame it passes the STS result on unchanged in the
+same clock. In an AoA frame it holds the STS result and passes it on
+with the AoA result a fixed number of clocks later, below 100 (AoA unit
+description, section 6). Every consequence of the STS result follows the
+clock of the result passed on. This holds for the RX_V advance,
+ERROR.STS_KEY and ERROR.STS_LIMIT, the packet and RX_STS. The result is
+never passed on in the clock of rx_cmd.abort, tl.abort or
+tl.frame_start, and any of them in the clocks between the STS result and
+the passed-on result drops both.
+
+The AoA result of a frame is given in the following table.
+
+===========  =======  =======================================================
+Field        Bits     Meaning
+===========  =======  =======================================================
+PDOA         16       phase of port 1 less phase of port 0, less
+                      AOA_CAL.PHASE, signed, 2^-16 cycle
+ANGLE        16       angle of arrival, signed, 2^-16 cycle, within +-16,384
+                      (+-90 degrees)
+MAG0, MAG1   16 each  magnitude of the STS path's peak on port 0 and port 1,
+                      in lag units divided by 64
+AOA_CLIP     1        the sine of the angle was limited to +-1
+AOA_INVALID  1        the frame gave no valid angle
+===========  =======  =======================================================
+
+AOA_INVALID is set in an AoA frame when N_seg is 1, when STS_FAIL is set
+or when the lag of port O fails the STS threshold against port O's own
+energy reference (AoA unit description, section 4.8). PDOA, ANGLE,
+MAG0, MAG1 and AOA_CLIP are then zero. In an STS frame that is not an
+AoA frame every field, AOA_INVALID included, is zero.
+
+Port 1 lies at a distance d from port 0. A path that arrives at an angle
+theta from broadside, positive toward the side of port 1, reaches port 1
+first when theta is positive, and PDOA is then positive. With lambda the
+carrier wavelength and PDOA in cycles, sin(theta) = PDOA lambda / d.
+AOA_CFG.SPACING holds lambda / d as an unsigned 2.14 value, so half-wave
+spacing is 2.0 (8000). The unit limits the sine to +-1 and sets AOA_CLIP
+when it does.
+
+AOA_CFG and AOA_CAL are read once per frame, in the clock of its STS
+result. A write applies to every frame whose STS result comes after its
+access clock.
+
+5.12.3 Packet and RX_AOA
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The packet of an AoA frame carries ANGLE, AOA_CLIP and AOA_INVALID
+(section 4). RX_AOA and RX_AOA_INFO hold PDOA, ANGLE, MAG0 and MAG1 of
+the last STS packet, and RX_STS holds its AOA_INVALID and AOA_CLIP. They
+are loaded with RX_STS, from the clock after the packet's
+rx_evt.frame_done, and hold until the next STS packet. The packet of an
+STS frame that is not an AoA frame loads zeros. A packet closed by an
+abort loads zeros, with AOA_INVALID set when the frame is an AoA frame.
+A frame that leaves no packet leaves the registers unchanged. PDOA, MAG0
+and MAG1 are not in the packet.
+
+5.12.4 Calibration
+~~~~~~~~~~~~~~~~~~
+
+AOA_CAL.PHASE is subtracted from the raw PDoA of every frame. It holds
+the phase difference of the two receive chains, which a calibration run
+measures with a source on broadside (theta = 0). The source should be in
+line of sight and the frames should have four segments.
+
+Software starts a run with a write of AOA_CAL_CTRL that sets START, with
+LOG2N = n and LOAD. A START in access clock a starts the run in clock
+a + 1, and STATUS.AOA_CAL_BUSY is set and AOA_CAL_RES.DONE clear from
+clock a + 2. n and LOAD are latched at the start. Values of n from 9 to
+15 act as 8, and the register reads back the value written. A write of
+AOA_CAL_CTRL with START clear, or with the strobe of byte 0 low, changes
+no run.
+
+Every AoA result with AOA_INVALID clear that is passed on after the
+clock of the start adds the unit phasor of its raw PDoA (before
+AOA_CAL.PHASE is subtracted) to the run's sums. A result counts by the
+clock in which it is passed on, so a frame that began before START
+counts, and so does a frame that could not reserve its trailer. A
+result dropped by an abort does not count. When 2^n results have
+counted, the run completes a fixed number of clocks after the last of
+them (AoA unit description, section 6). In the clock of completion:
+
+* AOA_CAL_RES takes DONE, COHERENCE and MEAN;
+* IRQ_STATUS.AOA_CAL_DONE is set;
+* STATUS.AOA_CAL_BUSY is cleared;
+* with LOAD latched, AOA_CAL.PHASE takes MEAN.
+
+Each register shows its new value from the next clock. MEAN is the angle
+of the sum of the phasors, and COHERENCE is 256 times the length of
+their mean, limited to 255 (AoA unit description, section 5). Equal
+phases give 255, and phases spread evenly round the circle give values
+near 0. A run has no time-out. It lasts until its results have counted,
+a new START or reset. Results that come after the last counted one and
+before completion are not counted.
+
+5.12.5 Requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The outcomes of requests that meet on the AoA state are given in the
+following table. Access clock a is that of the write or read named in
+the first column.
+
+==========================================  ===================================================
+Case                                        Outcome
+==========================================  ===================================================
+START during a run                          the run starts again in clock a + 1. Its count and
+                                            sums are cleared, and n and LOAD are latched anew
+START in access clock a and a result        the result does not count. The new run counts from
+passed on in clock a + 1                    the next result
+START in access clock a after the last      the completion is dropped, with no DONE, IRQ or
+counted result, when the run completes in   LOAD, and the new run starts in clock a + 1
+clock a + 1 or later
+START in access clock a when the run        the completion takes effect, and DONE is cleared
+completes in clock a                        again from clock a + 2. IRQ_STATUS.AOA_CAL_DONE
+                                            stays set
+a write to AOA_CAL in the clock of a        the LOAD wins and the written value is lost
+completion with LOAD
+a write to AOA_CFG or AOA_CAL during an     the frame uses the value of the clock of its STS
+AoA frame                                   result, which includes every write whose access
+                                            clock is earlier
+ABORT during an AoA receive frame after     o_ant_sel is on R from clock a + 1. The packet is
+its SFD and before the passed-on result,    closed at once with ABORTED, STS_FAIL and
+also after the STS check has ended          AOA_INVALID and zero fields, RX_V does not advance,
+                                            RX_STS and RX_AOA are loaded from the packet and
+                                            no run counts the frame
+a result in the clock of rx_cmd.abort       the result is not passed on, with the outcome of the
+                                            row above
+a TX start accepted during an AoA receive   the receive frame is aborted as in the rows above.
+frame                                       o_ant_sel is on the bank's port from clock a + 1,
+                                            so the transmit frame is sent on it
+a commit requested during an AoA frame      it waits for the end of the frame (5.4), so
+                                            AOA_MODE, STS_SEG and ANT_SEL never change within
+                                            a frame
+a read of RX_STS, RX_AOA or RX_AOA_INFO in  the fields of the earlier packet
+the clock of rx_evt.frame_done
+a read of STATUS, AOA_CAL_RES or AOA_CAL    the values before the completion
+in the clock of a completion
+reset                                       the run ends, and DONE, the sums and every AoA
+                                            register return to their reset values. A frame in
+                                            progress ends as in section 2, and o_ant_sel
+                                            follows the reset bank
 ==========================================  ===================================================

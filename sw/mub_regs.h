@@ -27,12 +27,14 @@
 #define MUB_REG_RX_TS_HI                0x040u
 #define MUB_REG_RX_STS                  0x044u
 #define MUB_REG_RX_STS_CTR              0x048u
+#define MUB_REG_RX_AOA                  0x04Cu
 #define MUB_REG_TXS_INFO                0x050u
 #define MUB_REG_TXS_TIME_LO             0x054u
 #define MUB_REG_TXS_TIME_HI             0x058u
 #define MUB_REG_TXS_ANT_TIME_LO         0x05Cu
 #define MUB_REG_TXS_ANT_TIME_HI         0x060u
 #define MUB_REG_TXS_POP                 0x064u
+#define MUB_REG_RX_AOA_INFO             0x068u
 #define MUB_REG_FRAME_CFG               0x080u
 #define MUB_REG_RF_CFG                  0x084u
 #define MUB_REG_ANT_DELAY               0x088u
@@ -53,6 +55,10 @@
 #define MUB_REG_CIR_RE                  0x0D4u
 #define MUB_REG_CIR_IM                  0x0D8u
 #define MUB_REG_CIR_INFO                0x0DCu
+#define MUB_REG_AOA_CFG                 0x0E0u
+#define MUB_REG_AOA_CAL                 0x0E4u
+#define MUB_REG_AOA_CAL_CTRL            0x0E8u
+#define MUB_REG_AOA_CAL_RES             0x0ECu
 #define MUB_REG_STS_KEY0                0x100u
 #define MUB_REG_STS_KEY1                0x104u
 #define MUB_REG_STS_KEY2                0x108u
@@ -109,6 +115,8 @@
 #define MUB_STATUS_RF_RX_EN_MASK        0x00200000u
 #define MUB_STATUS_STS_READY_SHIFT      22u
 #define MUB_STATUS_STS_READY_MASK       0x00400000u
+#define MUB_STATUS_AOA_CAL_BUSY_SHIFT   23u
+#define MUB_STATUS_AOA_CAL_BUSY_MASK    0x00800000u
 
 /* STATUS.STATE values */
 #define MUB_STATE_IDLE                  0u
@@ -142,6 +150,8 @@
 #define MUB_IRQ_ABORT_MASK              0x00000100u
 #define MUB_IRQ_ERROR_SHIFT             9u
 #define MUB_IRQ_ERROR_MASK              0x00000200u
+#define MUB_IRQ_AOA_CAL_DONE_SHIFT      10u
+#define MUB_IRQ_AOA_CAL_DONE_MASK       0x00000400u
 
 /* -----------------------------------------------------------------------------
  * ERROR
@@ -193,6 +203,10 @@
 #define MUB_RX_STS_QUALITY_MASK         0x00FF0000u
 #define MUB_RX_STS_FAIL_SHIFT           24u
 #define MUB_RX_STS_FAIL_MASK            0x01000000u
+#define MUB_RX_STS_AOA_INVALID_SHIFT    25u
+#define MUB_RX_STS_AOA_INVALID_MASK     0x02000000u
+#define MUB_RX_STS_AOA_CLIP_SHIFT       26u
+#define MUB_RX_STS_AOA_CLIP_MASK        0x04000000u
 
 #define MUB_RX_STS_CTR_SHIFT            0u
 #define MUB_RX_STS_CTR_MASK             0xFFFFFFFFu
@@ -233,6 +247,8 @@
 #define MUB_FRAME_CFG_STS_MODE_MASK     0x00001000u
 #define MUB_FRAME_CFG_STS_SEG_SHIFT     13u
 #define MUB_FRAME_CFG_STS_SEG_MASK      0x00006000u
+#define MUB_FRAME_CFG_AOA_MODE_SHIFT    15u
+#define MUB_FRAME_CFG_AOA_MODE_MASK     0x00008000u
 #define MUB_FRAME_CFG_N_REP_SHIFT       16u
 #define MUB_FRAME_CFG_N_REP_MASK        0x00FF0000u
 #define MUB_FRAME_CFG_N_CIR_SHIFT       24u
@@ -305,6 +321,43 @@
 #define MUB_STS_CTRL_TOL_MASK           0x07FF0000u
 #define MUB_STS_CTRL_FLOOR_SHIFT        28u
 #define MUB_STS_CTRL_FLOOR_MASK         0x70000000u
+
+/* -----------------------------------------------------------------------------
+ * Angle of arrival
+ * ----------------------------------------------------------------------------- */
+/* PDOA, ANGLE, PHASE and MEAN are signed, in 2^-16 cycle. SPACING is the
+ * wavelength over the antenna spacing, unsigned 2.14, so 0x8000 is
+ * half-wave spacing. MAG0 and MAG1 are in lag units divided by 64. */
+#define MUB_RX_AOA_PDOA_SHIFT           0u
+#define MUB_RX_AOA_PDOA_MASK            0x0000FFFFu
+#define MUB_RX_AOA_ANGLE_SHIFT          16u
+#define MUB_RX_AOA_ANGLE_MASK           0xFFFF0000u
+
+#define MUB_RX_AOA_INFO_MAG0_SHIFT      0u
+#define MUB_RX_AOA_INFO_MAG0_MASK       0x0000FFFFu
+#define MUB_RX_AOA_INFO_MAG1_SHIFT      16u
+#define MUB_RX_AOA_INFO_MAG1_MASK       0xFFFF0000u
+
+#define MUB_AOA_CFG_SPACING_SHIFT       0u
+#define MUB_AOA_CFG_SPACING_MASK        0x0000FFFFu
+
+#define MUB_AOA_CAL_PHASE_SHIFT         0u
+#define MUB_AOA_CAL_PHASE_MASK          0x0000FFFFu
+
+/* START reads zero. LOG2N from 9 to 15 acts as 8. */
+#define MUB_AOA_CAL_CTRL_START_SHIFT    0u
+#define MUB_AOA_CAL_CTRL_START_MASK     0x00000001u
+#define MUB_AOA_CAL_CTRL_LOAD_SHIFT     1u
+#define MUB_AOA_CAL_CTRL_LOAD_MASK      0x00000002u
+#define MUB_AOA_CAL_CTRL_LOG2N_SHIFT    4u
+#define MUB_AOA_CAL_CTRL_LOG2N_MASK     0x000000F0u
+
+#define MUB_AOA_CAL_RES_MEAN_SHIFT      0u
+#define MUB_AOA_CAL_RES_MEAN_MASK       0x0000FFFFu
+#define MUB_AOA_CAL_RES_COHERENCE_SHIFT 16u
+#define MUB_AOA_CAL_RES_COHERENCE_MASK  0x00FF0000u
+#define MUB_AOA_CAL_RES_DONE_SHIFT      31u
+#define MUB_AOA_CAL_RES_DONE_MASK       0x80000000u
 
 /* -----------------------------------------------------------------------------
  * Channel estimate readout
