@@ -451,3 +451,26 @@ STS chips are sent as preamble chips are (section 2.4). Chip n = 2048 s + m
 of segment s is sent as c_n * 10 on the in-phase rail and 0 on the
 quadrature rail at samples G_s + 1024 + 2 m and G_s + 1025 + 2 m. In the
 gaps both rails are 0 and the lane valids stay high.
+
+12.4 Reception on two antenna ports
+-----------------------------------
+
+A receiver that measures the angle of arrival (interface specification,
+section 5.12) takes some segments of an STS frame on a second antenna
+port. The port of each segment is given in the following table, where R
+is the port on which the preamble and the SFD are received and O is the
+other port.
+
+=====  ==========  ==========
+N_seg  Port R      Port O
+=====  ==========  ==========
+1      0           none
+2      1           0
+4      0 and 3     1 and 2
+=====  ==========  ==========
+
+The receiver changes port in the silent gap of a segment, about 490
+samples before its first chip (interface specification, section
+5.12.1). The frame on the air is the same as for any STS
+frame, so nothing changes for the sender, and a sender cannot tell
+whether its frame is received on one port or two.

@@ -11,8 +11,10 @@ under the session key. The transmit path holds one generator, and the
 receive side holds a second generator, the correlator and the first-path
 logic, so the two directions share no state. The host delivers the key
 and the counter value of each direction in mub_sts_key_s, and the
-generators latch them at their frame start. The unit is built from the
-modules given in the following table.
+generators latch them at their frame start. The receive side holds two
+correlators, one for the segments on the frame's antenna port and one for
+those on the other port of an AoA frame (section 4.4). The unit is built
+from the modules given in the following table.
 
 ==================  ===========================================================
 Module              Function
@@ -20,7 +22,7 @@ Module              Function
 mub_sts_sbox        AES S-box, a constant table written by gen_sbox.py
 mub_sts_aes         AES-128 encryption, one round per clock
 mub_sts_gen         counter, block requests and chip buffer, two chips a clock
-mub_sts_corr        64-lag correlator and received energy
+mub_sts_corr        64-lag correlator and received energy, two instances
 mub_sts_fp          lag power, threshold, first path, fit and result
 mub_sts             receive frame control and the connection of the above
 ==================  ===========================================================
@@ -130,6 +132,34 @@ in the range of section 4.1. The pair sums (9 bits per rail) are
 registered, their squares are added to the parity sums in the next clock,
 and E, the larger of the two, is registered one clock later.
 
+4.4 Segment mask and two instances
+----------------------------------
+
+mub_sts_corr takes a segment mask of four bits, bit s for segment s. A
+segment whose bit is clear adds nothing to A[t] or to E_p, so the sums of
+section 4.1 run over the segments of the mask only. The mask gates the
+accumulation alone. The chip window, the chip takes and the timing are
+the same for every mask.
+
+mub_sts holds two instances, R and O, on the same samples and the same
+chips. Instance R sums the segments received on the frame's port and
+instance O those received on the other port (interface specification,
+section 5.12.1). Their masks are given in the following table.
+
+============================  ==========  ==========
+Frame                         R mask      O mask
+============================  ==========  ==========
+not an AoA frame              all N_seg   none
+AoA frame, N_seg 1            0           none
+AoA frame, N_seg 2            1           0
+AoA frame, N_seg 4            0 and 3     1 and 2
+============================  ==========  ==========
+
+Both instances run in every STS frame, so they take chips in the same
+clocks. Instance R's takes drive the generator, and the assertion
+a_takes_equal checks that those of instance O are equal in every clock.
+Instance O's values are used only by the lag read of section 5.6.
+
 5 First path and result
 =======================
 
@@ -155,6 +185,15 @@ four (doc/results.rst, section 6.2). The first path t_f is the lowest lag
 over the threshold. When no lag is over it, the frame has no STS path. The
 peak t_m is the lowest lag in t_f to +6 with P[t] >= P[t + 1], or +6 when
 there is none.
+
+The search, the fit, the quality and the pass rule run on instance R
+alone (section 4.4). Its energy reference covers exactly the segments
+that its lags sum, so the bound of section 4.1 holds for every mask. In
+an AoA frame the check has the coherent gain of the R segments only, one
+segment for N_seg 2 and two for N_seg 4. With N_seg 2 it therefore
+misses a weak first path as often as a frame of one segment, so at -15
+dB per sample about one AoA frame of two segments in ten can be expected
+to fail, which also makes its angle invalid.
 
 5.2 Fit
 -------
@@ -183,21 +222,29 @@ one division per frame.
 -----------------------
 
 The path moves with the sampling drift between the SFD reference and the
-STS chips, whose mean lies 1024 + 2047.5 + 2560 (N_seg - 1) samples after
-it. With drift = tl.drift taken with tl.sfd (2^-36 sample per sample) and
-K given in the following table, the motion in 1/64 sample is
+chips that instance R sums, whose mean lies 1024 + 2047.5 + 5120 s'
+samples after it, where s' is the mean segment number of R's mask. With
+drift = tl.drift taken with tl.sfd (2^-36 sample per sample) and
+K = 6143 + 10240 s', the motion in 1/64 sample is
 
 .. code-block:: text
 
    drift_corr = floor((drift * K + 2^30) / 2^31)
 
-=====  ========
-N_seg  K
-=====  ========
-1      6,143
-2      11,263
-4      21,503
-=====  ========
+The values of K are given in the following table.
+
+==========================  ============  ========
+Frame                       R mask        K
+==========================  ============  ========
+N_seg 1                     0             6,143
+N_seg 2                     0 and 1       11,263
+N_seg 4                     0 to 3        21,503
+AoA frame, N_seg 2          1             16,383
+AoA frame, N_seg 4          0 and 3       21,503
+==========================  ============  ========
+
+An AoA frame of one segment uses the K of N_seg 1. No K exceeds 21,503, so
+the range of drift_corr in section 7 holds.
 
 and the STS first path, in the units of the RX timestamp, is
 
@@ -227,14 +274,16 @@ position of its leading one (floor(log2 x)) and f the three bits below it
    L(x)    = 8 e + f
    quality = max(0, L(P[t_m]) - L(E'))
 
-so the quality is 8 log2(P[t_m] / E') to within two units. For any
-received signal P[t] is at most 2048 N_seg E, because the lag sums 2048
-N_seg pair sums whose squares are part of E (section 4.1). The quality
-therefore never exceeds 105 and fits its 8 bits with no upper limit. For
-one path with a per-sample SNR of g, P[t_m] / E' is about 2048 N_seg 2 g /
-(1 + 2 g), because the pair sum doubles the SNR. A clean path therefore
-gives a quality of about 88, 96 or 104 for N_seg 1, 2 or 4, and the first
-rule of section 5.1 at its reset value needs a quality above 32.
+so the quality is 8 log2(P[t_m] / E') to within two units. With N_R the
+number of segments in R's mask, for any received signal P[t] is at most
+2048 N_R E, because the lag sums 2048 N_R pair sums whose squares are
+part of E (section 4.1). The quality therefore never exceeds 105 and fits
+its 8 bits with no upper limit. For one path with a per-sample SNR of g,
+P[t_m] / E' is about 2048 N_R 2 g / (1 + 2 g), because the pair sum
+doubles the SNR. A clean path therefore gives a quality of about 88, 96
+or 104 for N_R 1, 2 or 4, which is 88 for an AoA frame of two segments
+and 96 for one of four. The first rule of section 5.1 at its reset value
+needs a quality above 32.
 
 The pass rule is that of the interface specification, section 5.11.3.
 When the frame may not use its counter value (i_sts.ok clear at
@@ -252,6 +301,31 @@ searches t_f and t_m on the stream of lags. P is formed exactly in a
 three-stage pipeline, each rail squared in two halves (x = 2^11 h + l).
 drift_corr takes one registered 24 by 16 bit multiply and a registered
 rounding shift.
+
+5.6 Lag values for the AoA unit
+-------------------------------
+
+With sts_res, in the clock of sts_res.valid, mub_sts gives the AoA unit
+the lag values of both instances at t_m (mub_aoa_lag_s). Its fields are
+given in the following table.
+
+==========  ===================================================================
+Field       Content
+==========  ===================================================================
+valid       high with sts_res.valid
+path        a lag of instance R crossed the threshold
+port0       A[t_m] of the instance that sums the segments on port 0, 22 bits
+            per rail
+port1       A[t_m] of the instance that sums the segments on port 1
+other_ok    8 P_O[t_m] > STS_THRESH * max(E_O, 1) for instance O, with its
+            own energy reference E_O and the STS_THRESH of the frame's search
+==========  ===================================================================
+
+port0 is instance R's value when the frame's port is 0 and instance O's
+value when it is 1, and port1 the other. P_O is formed exactly, as P is.
+When path is clear, port0, port1 and other_ok are zero. In a frame that
+is not an AoA frame instance O sums nothing, so its values are zero and
+other_ok is clear.
 
 6 Timing
 ========
