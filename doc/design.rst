@@ -12,9 +12,25 @@ path is mub_tx. The receive path is mub_fe, mub_acq, mub_cir, mub_fp,
 mub_rake and mub_rx. The secure-ranging unit (rtl/sts) checks STS frames
 beside mub_fp on the receive side (mub_sts), and mub_tx holds its own
 copy of the unit's chip generator, so transmit and receive share no
-STS state. Units pass only the packed structures of mub_pkg,
-connected by name in mub_top. Each unit has its own directory below rtl/
-and its own file list.
+STS state. The angle-of-arrival unit (mub_aoa, rtl/aoa) follows mub_sts.
+It adds the angle of arrival to the STS result of an AoA frame, passes
+the result on to mub_rx and the host, runs the phase calibration and
+drives the antenna swap that the host applies to o_ant_sel. Units pass
+only the packed structures of mub_pkg, connected by name in mub_top. Each
+unit has its own directory below rtl/ and its own file list.
+
+The receive side of STS and AoA frames is shown in the following
+diagram.
+
+.. code-block:: text
+
+   mub_fe ──(derotated samples)──► mub_sts ──(sts_res, lag values)──► mub_aoa ──(sts_res, AoA fields)──► mub_rx
+                                                                       ▲   │                               │
+                                             (AOA_CFG, AOA_CAL, START) │   │ (calibration, antenna swap)   │ (STS and AoA packet fields)
+                                                                       │   ▼                               │
+                                                                      mub_host ◄───────────────────────────┘
+                                                                          │
+                                                                          └──► o_ant_sel
 
 2 Time and sample indices
 =========================
@@ -226,6 +242,11 @@ clock of the result, which always comes before tl.release_fe. mub_sts
 drops its frame at rx_cmd.abort, tl.abort and tl.frame_start, and
 sts_res.valid is never high in the clock of any of them.
 
+mub_rx and the host take the STS result from mub_aoa (section 3.10),
+which passes sts_res on unchanged in the same clock in a frame that is
+not an AoA frame. In the rest of this section sts_res means that
+passed-on result.
+
 The back end writes the trailer-only packet of an STS frame when both ts
 and sts_res of that frame have arrived, and takes sts_res only while
 that STS frame is open. A packet closed before the result, by an abort or
@@ -235,6 +256,29 @@ rx_evt.frame_done of every STS packet, the back end gives rx_sts
 (mub_rx_sts_s) to the host, which loads RX_STS and RX_STS_CTR from it.
 The host advances the active RX_V in the clock of sts_res.valid with fail
 clear, whether or not the frame could reserve its trailer.
+
+3.10 Angle of arrival
+---------------------
+
+mub_aoa takes cfg, rx_cmd.abort, tl (frame_start, sfd, sfd_idx, abort),
+smp (valid and idx), the AoA settings and the calibration start from the
+host (mub_aoa_ctrl_s), and from mub_sts the STS result with the lag
+values of both ports at the STS path's peak (mub_aoa_lag_s), valid in
+the same clock. It gives the STS result, the AoA fields (mub_aoa_res_s)
+valid with it, the calibration state (mub_aoa_cal_s) and the antenna
+swap. In a frame that is not an AoA frame the result passes in the same
+clock with zero AoA fields. In an AoA frame it comes a fixed number of
+clocks later, below 100, and still before tl.release_fe. The mub_aoa
+description gives the arithmetic, the switch timing and the clocks.
+mub_aoa drops a result that it holds at rx_cmd.abort, tl.abort and
+tl.frame_start, and its result is never valid in the clock of any of
+them.
+
+The back end carries the AoA fields with the STS packet fields and gives
+them to the host with rx_evt.frame_done, so the host loads RX_AOA and
+RX_AOA_INFO together with RX_STS. The host drives o_ant_sel as the active
+bank's port, inverted while the antenna swap is set and the sequencer is
+in RX_FRAME.
 
 4 Memories
 ==========

@@ -12,7 +12,8 @@ budgets. A second review of the plan added six cases, and the channel
 estimate readout added later was reviewed the same way. A code review of
 the design before release added three cases (section 5), and the plan of
 the secure-ranging unit was reviewed before its design work (section
-6). Each finding below
+6), as was the plan of the angle-of-arrival unit (section 7). Each
+finding below
 gives the failing case, its severity, the fix now in the design and the
 test or run that covers it. Test names are entries of the lists in
 dv/tests/ and run with ``make test-sim TESTS=name``.
@@ -505,3 +506,159 @@ says so.
        (both forms behind a copy 55 samples ahead), and
        test_signals_off_the_chips_find_no_path of the reference model's
        test_sts_rx.py
+
+7 Review of the angle-of-arrival unit
+=====================================
+
+The plan of the angle-of-arrival unit (interface specification, section
+5.12) was reviewed before its design work against the requirements, the
+released design and the secure-ranging unit. The reviewer worked the
+cases below from the documents, without simulation. Its findings are
+given in the following table. A row whose test does not exist yet says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - One clean path at a fractional delay of half a sample. Both ports
+       were read at t_f, the leading lag, 9.5 dB below the peak. With
+       port O's cable 0.5 ns longer, O's path moves by one lag and its
+       value at t_f holds only sidelobes and noise, while the STS check
+       passes and the angle is reported as valid.
+     - High
+     - Both instances are read at t_m, the peak lag of the STS first
+       path. The two ports' signal paths must match within a quarter
+       sample (interface specification, section 5.12.1), and ANT_DELAY
+       does not correct the phase.
+     - to be written: sts_rx_aoa_seg2 and sts_rx_aoa_seg4 (lag values
+       of both instances at t_m against the model)
+   * - A2
+     - Port O is disconnected, or a jammer sends only during the O
+       segments. Instance R passes, so the angle of noise is reported as
+       valid, and a calibration run with LOAD writes a biased phase.
+     - High
+     - mub_sts also checks port O's lag at t_m against port O's own
+       energy reference with the frame's STS_THRESH (other_ok).
+       AOA_INVALID is set when it fails, and only valid frames count in
+       a calibration run.
+     - to be written: sts_rx_aoa_other_silent, aoa_invalid,
+       top_aoa_other_silent
+   * - A3
+     - A frame that is not an AoA frame. Its STS result, delayed by one
+       clock in the AoA unit, met an abort in the next clock and was
+       discarded, so RX_V did not advance where it does today. In AoA
+       frames the RX_V advance and the packet could follow different
+       results.
+     - Medium
+     - The AoA unit passes the STS result on in the same clock in a
+       frame that is not an AoA frame. In an AoA frame every consequence
+       of the STS result follows the passed-on result, and an abort
+       before it closes the frame as before the STS result (interface
+       specification, sections 5.12.2 and 5.12.5).
+     - to be written: aoa_passthrough, host_aoa, top_aoa_abort
+   * - A4
+     - theta = +30 degrees. The plan gave port 1 a later delay and a
+       leading phase, which contradict each other, so two channel models
+       would give opposite angles.
+     - Medium
+     - One geometry (AoA unit description, section 7). Port 1 lies at
+       +d, its delay is shorter by (d / lambda) sin(theta) / f_c and its
+       phase leads, and both channel models follow it.
+     - to be written: the reference model's geometry test and
+       top_aoa_angles
+   * - A5
+     - A calibration run of equal phases. COHERENCE divided the
+       CORDIC's x output by the gain once instead of twice and read 421,
+       so every run with a mean phasor longer than 0.605 read 255.
+     - Medium
+     - COHERENCE = min(255, floor(X C / 2^(n + 30))) with C =
+       6,186,701, which is 256 times the mean phasor's length (AoA unit
+       description, section 5).
+     - to be written: aoa_cal_run against the model
+   * - A6
+     - LOG2N = 12 wraps the 26-bit sums after 1,244 frames. A write of
+       LOG2N during a run could leave the run waiting for a count it has
+       passed, so BUSY never dropped.
+     - Medium
+     - LOG2N and LOAD are latched at START, and values 9 to 15 act as 8.
+     - to be written: aoa_cal_log2n, host_aoa
+   * - A7
+     - START in the clock of a frame's sum, START in the clock of a
+       completion, a frame with no packet and a frame that began before
+       START had no stated outcome.
+     - Medium
+     - A table of outcomes (interface specification, section 5.12.5).
+       Results count by the clock in which they are passed on.
+     - to be written: aoa_cal_meet, host_aoa
+   * - A8
+     - RX_AOA loaded straight from the AoA unit changed before RX_STS
+       and for a frame with no packet, and could not show an aborted
+       packet.
+     - Medium
+     - The back end carries the AoA fields with the STS packet, and the
+       host loads RX_AOA, RX_AOA_INFO and RX_STS together from the clock
+       after rx_evt.frame_done. AOA_INVALID and AOA_CLIP are bits 25 and
+       26 of RX_STS.
+     - to be written: host_aoa, top_aoa_regs
+   * - A9
+     - The half-turn start negated a prescaled -2^30 into an overflow,
+       a 180 degree error. The conjugation, the CORDIC width, the table,
+       the rule at y = 0 and the width of c15 were not given, so the
+       model and the RTL could differ bit for bit.
+     - Medium
+     - Port-numbered lag values with no conjugation, a prescale to 30
+       bits, a 33-bit CORDIC with its table and rules, and c15 unsigned
+       (AoA unit description, section 4).
+     - to be written: aoa_random_lags (bit-exact against the model)
+   * - A10
+     - Two segments with a residual carrier offset of 1.8 kHz. The
+       5,120 samples between the O and R segments give up to 3.3
+       degrees of PDoA, with a sign that depends on the frame's port.
+     - Medium
+     - Not cancelled by the design. The interface specification
+       (section 5.12.1) states the budget and recommends four segments,
+       whose pattern cancels the linear part.
+     - to be written: make target-aoa at N_seg 2 with both frame ports
+   * - A11
+     - An ordinary STS frame. Instance O, idle, took no chips, and an
+       assertion of equal takes would fire. A mask that gated the takes
+       would shift the chips of instance R.
+     - Medium
+     - The mask gates only the accumulation of lags and energy. Both
+       instances run in every STS frame (STS unit description, section
+       4.4).
+     - to be written: sts_corr_mask, and the assertion a_takes_equal in
+       every STS test
+   * - A12
+     - A TX start during an O segment. o_ant_sel stayed on port O for
+       about two clocks of TX_SEND.
+     - Low
+     - The host applies the swap only in RX_FRAME, so o_ant_sel is on
+       the bank's port from the clock after the TX command's access
+       clock.
+     - to be written: host_aoa, top_aoa_tx_abort
+   * - A13
+     - The way port O's lag is read was not given, and a third read-out
+       would leave little margin to tl.release_fe.
+     - Low
+     - Both lag values reach the AoA unit with the STS result (STS unit
+       description, section 5.6). With the timestamp on time the AoA
+       result comes at most 249 clocks after the last needed sample,
+       against about 339 to tl.release_fe (AoA unit description,
+       section 6).
+     - to be written: sts_rx_aoa_seg4 (result before tl.release_fe)
+   * - A14
+     - The drift-correction K of a masked segment set, the quality bound
+       and the miss rate of an AoA frame of two segments were not given.
+     - Low
+     - The STS unit description gives K for every mask, the bound with
+       N_R segments and the expected miss rate (sections 5.1, 5.3 and
+       5.4).
+     - to be written: sts_rx_aoa_seg2 (K of segment 1 alone)
