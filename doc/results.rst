@@ -54,8 +54,9 @@ frames (section 4).
 ===========================  =======  ========  ===================  ======  ===
 Target                       Limit    Measured  Make target          Frames  Met
 ===========================  =======  ========  ===================  ======  ===
-Timestamp RMS, one path      100 ps   46.3 ps   target-ts            300     yes
-Timestamp p95, multipath     300 ps   210.5 ps  target-ts-multipath  300     yes
+Timestamp RMS, one path      100 ps   47.1 ps   target-ts            300     yes
+Timestamp p95, multipath     300 ps   206.0 ps  target-ts-multipath  300     yes
+Timestamp RMS, fixed ppm     100 ps   52.1 ps   target-ts-offset     299     no
 BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB   target-ber           288     yes
 BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB   target-ber           288     yes
 BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB   target-ber-offset    128     yes
@@ -63,27 +64,49 @@ BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB   target-ber-offset    160     yes
 BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB   target-ber-offset    128     yes
 ===========================  =======  ========  ===================  ======  ===
 
-The timestamp figures were measured on 2026-12-20 from 19:03 to 19:18 UTC
-on commit 5ede85d, which holds the first-path RTL, and again from 19:41 to
-19:54 UTC on commit 82e2a46, the RTL at the freeze. Its rtl/ tree is that
-of the release commit 70d2620, and tb_targets and the timestamp targets
-did not change between the two. Both runs gave the same figures, except
-one frame at 0, 0 ppm that was not delivered on 82e2a46 (section 3.3). On
-both commits make target-ts-multipath reports failed runs, because three
-of its frames carry a SHORT_EST flag (section 3.2). The BER figures were
-measured from 22:51 to 23:55 UTC on a clone of commit 2f53331 (rtl tree
-56aa810), whose rake takes its pilot sum from three of the four pilots
-(section 5.3). On the frozen RTL of commit 70d2620 (rtl tree 5dbc5c1),
-from 20:00 to 20:44 UTC, they were 0.01, 0.07, 0.09, 0.10 and 0.08 dB
-(section 4). Four runs were repeated at 00:16 UTC on commit 3888280,
-whose RTL adds the STS units to 2f53331: seeds 10001 and 10031 of
-target-rate5, seed 6031 of target-ber at QPSK 8.0 dB and seed 12021 of
-target-ber-offset at 16-QAM 12.5 dB. Each wrote the same frames.csv,
-bit errors and flags included, as on 2f53331. The timestamp targets were not measured again on 2f53331.
-Its change is in the rake alone, which neither the estimate nor the
-first-path unit reads, but a frame whose header the rake loses is not
-timed. The machine was shared with other runs, so the wall-clock times
-are long.
+The timestamp figures were measured on 2026-12-21 from 03:04 to 03:12 UTC
+on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that of commit
+8d8f56f, the present RTL with the secure-ranging unit, with 3 simulations
+in parallel. The row at fixed clock offsets gives the largest of the three
+pairs' RMS errors (section 3.3). make target-ts passed. make
+target-ts-multipath met its limit but reports two failed runs, because two
+of its frames carry a SHORT_EST flag (section 3.2). make target-ts-offset
+fails, because one frame at 0, 0 ppm was not delivered, so that pair is
+scored on 99 frames where 100 are required, although every pair's RMS
+error lies under the limit.
+
+The earlier timestamp figures, given for comparison in section 3, were
+measured on 2026-12-20 from 19:03 to 19:18 UTC on commit 5ede85d, which
+holds the first-path RTL, and again from 19:41 to 19:54 UTC on commit
+82e2a46, the RTL at the freeze. Its rtl/ tree is that of the release
+commit 70d2620, and tb_targets and the timestamp targets did not change
+between the two. Both runs gave the same figures, except one frame at 0,
+0 ppm that was not delivered on 82e2a46 (section 3.3). On both commits
+make target-ts-multipath reported failed runs, because three of its
+frames carried a SHORT_EST flag.
+
+The present runs use the seeds of the earlier ones, but not all frames
+are the same. In a probe of seed 1001 of target-ts outside the make
+targets, the testbench of 82e2a46 gave the present run's ten timestamps
+with the rtl/ tree of 2f53331 or of 8d8f56f in place of its own, and other
+ones from the fourth frame on with its own release tree. The rake of
+2f53331 loses the header of that frame (HCS_ERR), which the release rake
+decoded with a CRC error. Its packet then holds only the trailer, the run
+goes on at other times, and the later frames draw other noise. The front
+end, estimate and first-path units did not change after the release, and
+the acquisition unit only gained the release of STS frames.
+
+The BER figures were measured from 22:51 to 23:55 UTC on a clone of
+commit 2f53331 (rtl tree 56aa810), whose rake takes its pilot sum from
+three of the four pilots (section 5.3). On the frozen RTL of commit
+70d2620 (rtl tree 5dbc5c1), from 20:00 to 20:44 UTC, they were 0.01,
+0.07, 0.09, 0.10 and 0.08 dB (section 4). Four runs were repeated at
+00:16 UTC on commit 3888280, whose RTL adds the STS units to 2f53331:
+seeds 10001 and 10031 of target-rate5, seed 6031 of target-ber at QPSK
+8.0 dB and seed 12021 of target-ber-offset at 16-QAM 12.5 dB. Each wrote
+the same frames.csv, bit errors and flags included, as on 2f53331. The
+machine was shared with other runs, so the wall-clock times of these
+earlier runs are long.
 
 3 Timestamp error
 =================
@@ -107,14 +130,17 @@ Noise                     -15 dB per-sample SNR
 Scoring                   dv/scripts/ts_score.py --check rms --frames 300
 ========================  =================================================
 
-The results are given in the following table. All 300 frames were
-delivered with a valid timestamp. The runs were made 2 in parallel.
+The results are given in the following table, on the release RTL
+(commits 5ede85d and 82e2a46, runs made 2 in parallel) and on the present
+RTL (commit 8d8f56f, 3 in parallel). On both, all 300 frames were
+delivered with a valid timestamp and every run passed.
 
-==========  ==========  ==========
-Mean        RMS         p95
-==========  ==========  ==========
--1.7 ps     46.3 ps     93.9 ps
-==========  ==========  ==========
+================  ==========  ==========  ==========
+Commit            Mean        RMS         p95
+================  ==========  ==========  ==========
+5ede85d, 82e2a46  -1.7 ps     46.3 ps     93.9 ps
+8d8f56f           -0.7 ps     47.1 ps     88.9 ps
+================  ==========  ==========  ==========
 
 The error is mostly noise. Its mean at fixed clock offsets is given in
 section 3.3.
@@ -126,20 +152,28 @@ The conditions of target-ts-multipath are those of section 3.1, except
 that the channel has a first path and, 10 ns later, a path 6 dB stronger,
 each with a random phase and together of unit power. The -15 dB per-sample
 SNR refers to the total received power. The 300 frames are 30 runs of 10
-(seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300,
-and were run one at a time. The results are given in the following table.
+(seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300.
+They were run one at a time on the release RTL and 3 in parallel on
+8d8f56f. The results are given in the following table.
 
-==========  ==========  ==========  ==================
-Mean        RMS         p95         Largest error
-==========  ==========  ==========  ==================
--2.0 ps     99.9 ps     210.5 ps    354.7 ps
-==========  ==========  ==========  ==================
+================  ==========  ==========  ==========  ==================
+Commit            Mean        RMS         p95         Largest error
+================  ==========  ==========  ==========  ==================
+5ede85d, 82e2a46  -2.0 ps     99.9 ps     210.5 ps    354.7 ps
+8d8f56f           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
+================  ==========  ==========  ==========  ==================
 
-Every frame was timed on its first path. In three runs (seeds 2012, 2019
-and 2021, B at -8 to -17 ppm) one frame each carried a SHORT_EST flag, an
-SFD found early, which the testbench counts as an error, so the make
-target reports failed runs. These frames still had a valid timestamp and
-are scored. The flag comes from the estimate, which the first-path unit
+Every frame was delivered and timed on its first path, on both RTLs. A
+frame timed on the strongest path would be about 10 ns late, and the
+largest error on 8d8f56f was 398.6 ps early (seed 2018, frame 6). The RMS
+error is given for comparison only, because the limit of this profile is
+on the p95. On the release RTL three runs (seeds 2012, 2019 and 2021, B
+at -8 to -17 ppm) had one frame each with a SHORT_EST flag, an SFD found
+early, which the testbench counts as an error, so the make target
+reported failed runs. On 8d8f56f two runs failed in the same way, seed
+2006 (frame 9, B at -18.2 ppm) and seed 2021 (frame 8, B at -16.6 ppm).
+These frames still had a valid timestamp and are scored. The flag comes
+from the estimate, which the first-path unit
 does not drive, and the same seeds ran without it on commit 69a2849
 (mean +2.0 ps, RMS 95.5 ps, p95 185.5 ps, largest error 354.7 ps). The first-path search passes two
 adjacent bins when their sum exceeds 2.25 times the threshold (first-path
@@ -155,9 +189,10 @@ clock offsets, with the conditions of section 3.1 otherwise. Each pair is
 10 runs of 10 frames on seeds 4001 to 4010, so the pairs draw the same
 channel and noise sequences. Each pair is scored alone with ts_score.py
 --check rms --frames 100, which also prints the standard error of the
-mean. The results are given in the following table, first on commit
-69a2849 (the first-path unit before the changes below) and then on commit
-5ede85d. The runs were made 2 in parallel.
+mean. The results are given in the following table, on commit 69a2849
+(the first-path unit before the changes below), on commit 5ede85d and on
+the present RTL of commit 8d8f56f. The runs were made 2 in parallel, and
+3 in parallel on 8d8f56f.
 
 ============  =======  =================  ========  ========  ===========================
 A, B (ppm)    Commit   Mean (standard     RMS       p95       Runs failed
@@ -170,6 +205,10 @@ A, B (ppm)    Commit   Mean (standard     RMS       p95       Runs failed
 0, 0          5ede85d  +4.9 (4.1) ps      40.6 ps   74.1 ps   none
 +20, -20      5ede85d  -2.9 (5.2) ps      51.6 ps   96.8 ps   seeds 4005 and 4007,
                                                               SHORT_EST
+-20, +20      8d8f56f  +9.2 (4.5) ps      45.8 ps   87.2 ps   none
+0, 0          8d8f56f  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
+                                                              frame 1 (99 frames)
++20, -20      8d8f56f  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
 ============  =======  =================  ========  ========  ===========================
 
 On 69a2849 one frame at +20, -20 ppm (seed 4010, frame 5) was timed about
@@ -205,6 +244,16 @@ frame (seed 4008, frame 1) was not delivered, so that pair fails on 99
 frames, with a mean of +4.9 (4.1) ps, an RMS of 41.2 ps and a p95 of
 80.9 ps. target-ts gave the same 300 timestamps as on 5ede85d, and
 target-ts-multipath the same figures.
+
+On the present RTL of commit 8d8f56f no frame carried SHORT_EST, and at
+0, 0 ppm the same frame as on 82e2a46 (seed 4008, frame 1) left no
+packet. B acquired its preamble, found no SFD, counted a false alarm
+(RX_COUNTS 00010000) and was back in LISTEN. make target-ts-offset
+therefore fails at that pair on 99 frames, while the outer pairs pass.
+The other figures of that pair differ from those of 82e2a46, so its
+frames are not all the same (section 2). The outer pairs' means differ by
+10.7 ps, about 1.5 times the standard error of the difference, and the
+RMS at the outer pairs stays within about 7 ps of that at 0 ppm.
 
 4 Bit error rate
 ================
@@ -735,16 +784,82 @@ channel noise is drawn for every simulated sample, so a change in the
 frame's timing changes the draws of the later frames, and these two frames
 had no counterpart on 4505a55.
 
-7 Known issues
+7 Reconfiguration over ranging rounds
+=====================================
+
+7.1 Method
+----------
+
+make target-reconfig runs the reconfig test of the sequencing testbench
+(dv/tb/tb_ctrl.sv, test plan, section 5) as 12 runs of 28 ranging rounds.
+Each round is a poll from A, a response from B and a final from A. Before
+every frame both devices commit a random bank, and the reply is
+programmed from the received timestamp as a ranging device does. The
+testbench checks every packet whole or flagged, the generation of every
+packet against the commits applied during its frame, every delayed start
+on its programmed sample and the commit rules. The conditions are given
+in the following table.
+
+========================  =================================================
+Condition                 Value
+========================  =================================================
+Frames                    1,008, as 12 runs of 28 rounds of three frames
+                          (seeds 1 to 12)
+Frame                     N_rep 16 to 32 in steps of 4, N_cir even from 2
+                          to N_rep - 8 (at most 16), rate code 0 to 4, MAC
+                          header 0 to 16 octets, payload 0 to 40 octets
+                          (0 to 12 at rate code 0)
+Commit before a frame     the frame's settings with new antenna delays
+                          and re-arm set, applied at once or at a time 40
+                          to 1,500 clocks ahead, with equal chance
+Abort                     in about 15 % of frames, at the clock that makes
+                          the frame arrive 333 clocks later, at the
+                          re-arm limit
+Commit inside a frame     in a quarter of the other frames, a timed commit
+                          due 6 to N_rep + 6 pairs after the frame arrives
+Channel                   one path, delay uniform in 20 to 30 ns, 10 dB
+                          per-sample SNR
+Clock offsets             A +10 ppm, B -10 ppm
+========================  =================================================
+
+7.2 Results
+-----------
+
+The run was made on 2026-12-21 from 03:12 to 03:18 UTC on the clone of
+section 2 (commit 8d8f56f), with 3 simulations in parallel, and took
+348 s. All 12 runs passed. The results are given in the following table,
+with the release RTL (commit 70d2620) for comparison, where the count of
+commits inside a frame was not recorded.
+
+==========================================  ===========  ===========
+Figure                                      70d2620      8d8f56f
+==========================================  ===========  ===========
+Frames delivered good                       1,008        1,008
+Delayed starts on their programmed sample   1,008        1,008
+Frames after an abort, received good        151 of 151   151 of 151
+Timed commits due inside a frame            -            211
+Frames that mixed generations               0            0
+==========================================  ===========  ===========
+
+On 8d8f56f every frame was delivered with flags 0 and its payload intact,
+each frame that arrived at the re-arm limit after an abort was received,
+and the testbench counted no generation or commit-rule error.
+
+8 Known issues
 ==============
 
 The following are open for the measured targets.
 
-* make target-ts-offset and make target-ts-multipath report failed runs
-  on commit 5ede85d, because frames at up to 40 ppm between the devices
-  carry a SHORT_EST flag from the estimate (sections 3.2 and 3.3). The
-  timestamps of these frames are valid and scored. On 82e2a46 one frame
-  at 0, 0 ppm was also not delivered (section 3.3).
+* make target-ts-multipath reports two failed runs on the present RTL
+  (commit 8d8f56f), because two of its 300 frames, with B at -17 and
+  -18 ppm, carry a SHORT_EST flag from the estimate (section 3.2). The
+  timestamps of these frames are valid and scored. On the release RTL
+  three of its frames and two frames of make target-ts-offset at +20,
+  -20 ppm carried the flag.
+* make target-ts-offset fails on the present RTL, because one frame of
+  100 at 0, 0 ppm (seed 4008, frame 1) left no packet after B acquired
+  its preamble and found no SFD (section 3.3). The same frame was lost on
+  commit 82e2a46. The RMS error of every pair is under the limit.
 * The first-path spread correction covers a spread of up to 1.5 samples
   with at most one bin step in the estimate (first-path unit
   description, section 5). Frames with more steps, such as N_cir 64 at
