@@ -157,7 +157,17 @@ mub_top   398,617    77,094     73,625.7    713.3            17.5
 The area includes the 66 macros of mub_top. On commit 353e408 the same
 run gave mub_top 382,504 cells and 71,702.9 um2, with 723.9 ps of setup
 slack. mub_top grew by 16,113 cells to commit 9ca036b, although mub_sts
-alone shrank by 1,726 and no other RTL changed. The cause was not traced.
+alone shrank by 1,726 and no other RTL changed. Both commits were
+synthesized again on 2026-12-21 with make synth and gave the same figures.
+The only RTL change between them is commit 8d8f56f in mub_sts_corr, which
+took away 56 registers (77,150 to 77,094). The speed goal of the synthesis
+script aims at the period that a fast build of the whole design reaches,
+and that aim moved from 1,316.0 ps to 1,334.5 ps, so every unit was built
+again at another aim. The adders changed form across the design: full-adder
+cells fell from 17,068 to 10,702, two-input XOR cells rose from 6,410 to
+11,818 and 9,395 majority cells appeared. The growth is therefore a change
+of adder forms over the whole netlist at a new aim, not new logic. Why the
+later aim gives more cells rather than fewer was not traced further.
 mub_tx holds a second AES core and chip generator of its own, so mub_top
 holds two of each. The worst setup paths of mub_top are given in the
 following table.
