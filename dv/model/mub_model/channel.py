@@ -2,10 +2,12 @@
 # channel.py : tapped-delay channel and AWGN for receive models
 # ==============================================================================
 
+import dataclasses
 import math
 
 import numpy as np
 
+from . import framing
 from .rx_float import Finger
 
 # Three-tap profile: delay in samples, power in dB
@@ -91,3 +93,79 @@ def analog_receive(samples, taps, drift=0.0, step=0.0, tail=64):
             weight = held_pulse(position - index)
             out[inside] += tap.weight * weight[inside] * samples[index[inside]]
     return out * np.exp(1j * step * np.arange(count))
+
+
+# ------------------------------------------------------------------------------
+# Two antenna ports
+# ------------------------------------------------------------------------------
+@dataclasses.dataclass
+class AoaPath:
+    """One path: delay at port 0 in samples, complex gain, angle from broadside in radians."""
+    delay: float
+    gain: complex
+    theta: float
+
+
+def port_taps(paths, port, spacing_ratio, carrier_ratio, rf_phase=0.0):
+    """Taps of one port, with the carrier phase of each tap's delay.
+
+    Port 1 lies d along +x from port 0, so a path from theta reaches it
+    (d / lambda) sin(theta) / f_c earlier, which is that many carrier cycles
+    or sin(theta) spacing_ratio / carrier_ratio samples. The baseband of a
+    delay tau turns by -2 pi f_c tau.
+    """
+    taps = []
+    for path in paths:
+        delay = path.delay - port * spacing_ratio * math.sin(path.theta) / carrier_ratio
+        carrier = np.exp(-2j * np.pi * carrier_ratio * delay + 1j * rf_phase)
+        taps.append(Finger(delay, complex(path.gain * carrier)))
+    return taps
+
+
+def two_port_receive(samples, paths, spacing_ratio=0.5, carrier_ratio=8.0, rf_phases=(0.0, 0.0),
+                     drift=0.0, step=0.0, tail=64):
+    """Samples of both ports through the analog path, before the antenna switch."""
+    span = max(path.delay for path in paths) + tail
+    received = []
+    for port in (0, 1):
+        taps = port_taps(paths, port, spacing_ratio, carrier_ratio, rf_phases[port])
+        received.append(analog_receive(samples, taps, drift, step,
+                                       tail=span - max(tap.delay for tap in taps)))
+    count = min(len(part) for part in received)
+    return received[0][:count], received[1][:count]
+
+
+def switch_schedule(count, sfd_index, n_seg, ant_sel, segment_ports, lead=512, latency=0):
+    """Port of every sample behind the receiver's antenna switch.
+
+    The frame's port holds until the switch for the first segment whose
+    port differs from the one before it, which acts from sample
+    x_s - lead + latency on; latency is the delay from the swap request to
+    the first sample of the new port.
+    """
+    ports = np.full(count, ant_sel, dtype=np.int64)
+    previous = ant_sel
+    for segment, port in enumerate(segment_ports):
+        if port == previous:
+            continue
+        start = (sfd_index + framing.STS_GAP_SAMPLES + framing.STS_SEGMENT_SAMPLES * segment
+                 - lead + latency)
+        ports[max(start, 0):] = port
+        previous = port
+    return ports
+
+
+def switch_ports(port0, port1, ports, settle=0):
+    """One receive stream from the two ports, with a linear change over settle samples."""
+    ports = np.asarray(ports)
+    weight = ports.astype(np.float64)
+    if settle > 0:
+        changes = np.flatnonzero(np.diff(ports)) + 1
+        ramp = np.arange(1, settle + 1) / (settle + 1)
+        for change in changes:
+            end = min(change + settle, len(ports))
+            if ports[change]:
+                weight[change:end] = ramp[:end - change]
+            else:
+                weight[change:end] = 1.0 - ramp[:end - change]
+    return (1.0 - weight) * port0[:len(ports)] + weight * port1[:len(ports)]

@@ -483,6 +483,7 @@ STS_MIN_QUAL_RESET = 32
 STS_ALIGN = -32
 STS_DRIFT_K = {1: 6143, 2: 11263, 4: 21503}
 STS_ENERGY_PAIRS = 2079
+STS_MASK_BITS = 4
 TIME_MOD = 1 << 40
 
 
@@ -523,15 +524,24 @@ def sts_chip_indices(sfd_index, n_seg, chips_per_segment):
     return (starts[:, None] + CHIP_STEP * chip[None, :]).reshape(-1)
 
 
-def sts_energy(samples, sfd_index, n_seg):
+def sts_segments(n_seg, mask=None):
+    """Segments of a frame that a segment mask (bit s = segment s) enables."""
+    if mask is None:
+        return np.arange(n_seg)
+    if not 0 <= mask < 1 << STS_MASK_BITS:
+        raise ValueError(f"segment mask {mask} is not {STS_MASK_BITS} bits")
+    return np.array([s for s in range(n_seg) if (mask >> s) & 1], dtype=np.int64)
+
+
+def sts_energy(samples, sfd_index, n_seg, mask=None):
     """E = max(E_0, E_1) over every pair start that a lag reads.
 
     E_p sums |q[m]|^2 over the pair starts m = x_s - 56 + p + 2 k, k = 0 to
-    2078, of every segment, so that the empty-lag power of any lag is part
-    of E_(t mod 2), whatever the signal.
+    2078, of every segment of the mask, so that the empty-lag power of any
+    lag is part of E_(t mod 2), whatever the signal.
     """
     starts = (sfd_index + framing.STS_GAP_SAMPLES
-              + framing.STS_SEGMENT_SAMPLES * np.arange(n_seg) + STS_LAGS[0])
+              + framing.STS_SEGMENT_SAMPLES * sts_segments(n_seg, mask) + STS_LAGS[0])
     sums = []
     for parity in (0, 1):
         index = (starts[:, None] + parity + CHIP_STEP * np.arange(STS_ENERGY_PAIRS)[None, :])
@@ -540,20 +550,26 @@ def sts_energy(samples, sfd_index, n_seg):
     return max(sums)
 
 
-def sts_correlate(samples, sfd_index, chips, n_seg):
-    """A[t] over the lag window and the energy E, coherent over every segment.
+def sts_correlate(samples, sfd_index, chips, n_seg, mask=None):
+    """A[t] over the lag window and the energy E, coherent over the masked segments.
 
     q[m] = r[m] + r[m + 1] is the chip-pair sum and A[t] the sum of c q[x + t]
-    over the chips. Integer samples give exact integers.
+    over the chips. chips hold every segment of the frame, and mask (bit s
+    = segment s, all segments when None) selects those that A and E sum.
+    Integer samples give exact integers.
     """
     samples = np.asarray(samples, dtype=np.complex128)
     chips = np.asarray(chips)
-    index = sts_chip_indices(sfd_index, n_seg, len(chips) // n_seg)
+    chip_count = len(chips) // n_seg
+    index = sts_chip_indices(sfd_index, n_seg, chip_count).reshape(n_seg, chip_count)
+    segments = sts_segments(n_seg, mask)
+    index = index[segments].reshape(-1)
+    chips = chips.reshape(n_seg, chip_count)[segments].reshape(-1)
     correlation = np.zeros(len(STS_LAGS), dtype=np.complex128)
     for position, lag in enumerate(STS_LAGS):
         pairs = _take(samples, index + lag) + _take(samples, index + lag + 1)
         correlation[position] = pairs @ chips
-    return correlation, sts_energy(samples, sfd_index, n_seg)
+    return correlation, sts_energy(samples, sfd_index, n_seg, mask)
 
 
 def sts_magnitude(correlation):
@@ -603,18 +619,35 @@ def sts_first_path(correlation, energy, thresh=STS_THRESH_RESET, floor=STS_FLOOR
     return result
 
 
-def sts_drift_correction(drift, n_seg):
+def sts_drift_k(n_seg, mask=None):
+    """K of the drift correction, twice the mean chip offset of the masked segments.
+
+    The mean lies 1024 + 2047.5 + 5120 s samples after the SFD reference,
+    averaged over the segments s, which gives the table of the STS unit
+    description for every segment set that a frame uses.
+    """
+    segments = sts_segments(n_seg, mask)
+    if len(segments) == 0:
+        raise ValueError("no segment in the mask")
+    scaled = (2 * (framing.STS_GAP_SAMPLES + 2047) + 1) * len(segments) \
+        + 2 * framing.STS_SEGMENT_SAMPLES * int(segments.sum())
+    if scaled % len(segments):
+        raise ValueError(f"segment set {list(segments)} has no integer K")
+    return scaled // len(segments)
+
+
+def sts_drift_correction(drift, n_seg, mask=None):
     """Path motion in 1/64 sample from the SFD index to the STS chips' mean time.
 
     drift is tl.drift in 2^-36 sample per sample.
     """
-    return (drift * STS_DRIFT_K[n_seg] + (1 << 30)) >> 31
+    return (drift * sts_drift_k(n_seg, mask) + (1 << 30)) >> 31
 
 
-def sts_time(sfd_index, result, drift=0, n_seg=1, antenna_delay=0):
+def sts_time(sfd_index, result, drift=0, n_seg=1, antenna_delay=0, mask=None):
     """ts_sts in device-time units (1/64 sample), before the modulo."""
     return (STS_FRACTION * (sfd_index + result.peak_lag) + result.fraction
-            - sts_drift_correction(drift, n_seg) + STS_ALIGN - antenna_delay)
+            - sts_drift_correction(drift, n_seg, mask) + STS_ALIGN - antenna_delay)
 
 
 def sts_check(result, ts_sts, ts, tol=STS_TOL_RESET, min_quality=STS_MIN_QUAL_RESET,
