@@ -886,6 +886,12 @@ package mub_tb_pkg;
   // filter with a -3 dB frequency of 250 MHz (500 MHz RF bandwidth). Their
   // combined pulse is tabulated at 1/256 sample and interpolated linearly at
   // each receive instant, so a sub-sample delay change moves the ADC samples.
+  //
+  // With two_ports set the receiver has a second antenna port at d = spacing
+  // wavelengths on the +x side of port 0. A tap from angle theta reaches
+  // port 1 earlier by spacing sin(theta) / f_c, which turns its baseband
+  // phase by +2 pi spacing sin(theta), and each port adds its own RF phase.
+  // With two_ports clear both ports carry exactly the signal of port 0.
   class mub_tb_channel;
     localparam int  TABLE_STEPS = 256;
     localparam real PULSE_LEFT  = 3.0;
@@ -901,12 +907,18 @@ package mub_tb_pkg;
     real            tap_delay[$];
     real            tap_re[$];
     real            tap_im[$];
+    real            tap_angle[$];
     real            cfo_ghz;
     real            phase0;
     real            snr_db;
     bit             noise_on;
     real            noise_sigma;
     real            min_delay_ns;
+
+    bit             two_ports;
+    real            spacing;
+    real            carrier_ghz;
+    real            port_phase[2];
 
     function new(mub_tb_dac_mon source, real src_t0, real src_period, mub_tb_rng rng);
       this.source     = source;
@@ -919,6 +931,10 @@ package mub_tb_pkg;
       noise_on        = 1'b0;
       noise_sigma     = 0.0;
       min_delay_ns    = 15.0;
+      two_ports       = 1'b0;
+      spacing         = 0.5;
+      carrier_ghz     = 8.0 * 0.9984;
+      port_phase      = '{0.0, 0.0};
       build_pulse();
     endfunction
 
@@ -961,15 +977,43 @@ package mub_tb_pkg;
       tap_delay.delete();
       tap_re.delete();
       tap_im.delete();
+      tap_angle.delete();
     endfunction
 
-    function void add_tap(real delay_ns, real amplitude, real phase);
+    // angle in radians from broadside toward port 1, used with two_ports only
+    function void add_tap(real delay_ns, real amplitude, real phase, real angle = 0.0);
       if (delay_ns < min_delay_ns)
         fail($sformatf("channel tap at %f ns is inside the model's %f ns causality margin",
                        delay_ns, min_delay_ns));
       tap_delay.push_back(delay_ns);
       tap_re.push_back(amplitude * $cos(phase));
       tap_im.push_back(amplitude * $sin(phase));
+      tap_angle.push_back(angle);
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Second antenna port
+    // ---------------------------------------------------------------------------
+    function void set_ports(real spacing, real carrier_ghz, real phase_0, real phase_1);
+      this.two_ports     = 1'b1;
+      this.spacing       = spacing;
+      this.carrier_ghz   = carrier_ghz;
+      this.port_phase[0] = phase_0;
+      this.port_phase[1] = phase_1;
+    endfunction
+
+    function void set_angle(real angle);
+      foreach (tap_angle[l]) tap_angle[l] = angle;
+    endfunction
+
+    // how much earlier tap l reaches port 1 than port 0
+    function real port_lead_ns(int l);
+      return spacing * $sin(tap_angle[l]) / carrier_ghz;
+    endfunction
+
+    // phase of port 1 less that of port 0 on tap l, RF offsets included
+    function real port_phase_diff(int l);
+      return 2.0 * PI * spacing * $sin(tap_angle[l]) + port_phase[1] - port_phase[0];
     endfunction
 
     // scale the taps to unit total power
@@ -1012,16 +1056,51 @@ package mub_tb_pkg;
 
     // received complex value at instant t (ns), before the amplifier
     function void sample_at(real t, output real re, output real im);
-      real    sig_re, sig_im, pos, tau, weight, rot, ts;
+      sample_ports(t, 0.0, re, im);
+    endfunction
+
+    // The same with the two ports mixed as the RF switch passes them, port 1
+    // with weight w1 and port 0 with 1 - w1. Without two_ports w1 is unused.
+    function void sample_ports(real t, real w1, output real re, output real im);
+      real sig_re, sig_im, rot;
+      if (!two_ports) begin
+        port_sum(t, 0, sig_re, sig_im);
+      end else begin
+        real port_re[2], port_im[2], weight[2];
+        weight = '{1.0 - w1, w1};
+        sig_re = 0.0;
+        sig_im = 0.0;
+        for (int p = 0; p < 2; p++) begin
+          if (weight[p] == 0.0) continue;
+          port_sum(t, p, port_re[p], port_im[p]);
+          sig_re += weight[p] * port_re[p];
+          sig_im += weight[p] * port_im[p];
+        end
+      end
+      rot = phase0 + 2.0 * PI * cfo_ghz * t;
+      re  = sig_re * $cos(rot) - sig_im * $sin(rot);
+      im  = sig_re * $sin(rot) + sig_im * $cos(rot);
+      if (noise_on) begin
+        re += noise_sigma * rng.normal();
+        im += noise_sigma * rng.normal();
+      end
+    endfunction
+
+    // Sum of the taps at one port. Port 0 without two_ports is the channel
+    // of a single antenna, computed exactly as before the second port.
+    function void port_sum(real t, int port, output real sig_re, output real sig_im);
+      real    pos, tau, weight, ts;
       longint first, last;
       ts     = src_period / 3.0;
       sig_re = 0.0;
       sig_im = 0.0;
       foreach (tap_delay[l]) begin
-        real acc_re, acc_im;
+        real acc_re, acc_im, delay;
         acc_re = 0.0;
         acc_im = 0.0;
-        pos    = (t - tap_delay[l] - src_t0) / ts;
+        delay  = tap_delay[l];
+        if (two_ports && port == 1) delay -= port_lead_ns(l);
+        pos    = (t - delay - src_t0) / ts;
         first  = longint'($floor(pos - PULSE_RIGHT));
         last   = longint'($floor(pos + PULSE_LEFT));
         if (first < 0) first = 0;
@@ -1039,15 +1118,19 @@ package mub_tb_pkg;
           acc_re += weight * source.ring_re[int'(i % source.RING)];
           acc_im += weight * source.ring_im[int'(i % source.RING)];
         end
-        sig_re += tap_re[l] * acc_re - tap_im[l] * acc_im;
-        sig_im += tap_re[l] * acc_im + tap_im[l] * acc_re;
-      end
-      rot = phase0 + 2.0 * PI * cfo_ghz * t;
-      re  = sig_re * $cos(rot) - sig_im * $sin(rot);
-      im  = sig_re * $sin(rot) + sig_im * $cos(rot);
-      if (noise_on) begin
-        re += noise_sigma * rng.normal();
-        im += noise_sigma * rng.normal();
+        if (two_ports) begin
+          real turn, gain_re, gain_im, rot_re, rot_im;
+          turn    = port_phase[port] + (port == 1 ? 2.0 * PI * spacing * $sin(tap_angle[l]) : 0.0);
+          rot_re  = $cos(turn);
+          rot_im  = $sin(turn);
+          gain_re = tap_re[l] * rot_re - tap_im[l] * rot_im;
+          gain_im = tap_re[l] * rot_im + tap_im[l] * rot_re;
+          sig_re += gain_re * acc_re - gain_im * acc_im;
+          sig_im += gain_re * acc_im + gain_im * acc_re;
+        end else begin
+          sig_re += tap_re[l] * acc_re - tap_im[l] * acc_im;
+          sig_im += tap_re[l] * acc_im + tap_im[l] * acc_re;
+        end
       end
     endfunction
   endclass
@@ -1057,6 +1140,9 @@ package mub_tb_pkg;
   // ===========================================================================
   // Gain is gain_db_at_zero + gain_db_step * word in dB. After a change of the
   // gain word the gain moves linearly in dB to its new value over settle_ns.
+  // The RF switch of a two-port channel follows o_ant_sel in the same way,
+  // fading linearly from one port to the other over switch_ns. Both changes
+  // start at the edge that ends the clock in which the port shows them.
   class mub_tb_rx_front;
     virtual mub_tb_dev_if vif;
     mub_tb_channel        channel;
@@ -1071,6 +1157,12 @@ package mub_tb_pkg;
     bit                   gain_known;
     int                   clip_count;
     int                   dump_fd;
+    real                  switch_ns;
+    real                  port_from;
+    real                  port_to;
+    real                  switch_time;
+    bit                   port_known;
+    logic                 port_sel;
 
     function new(string name, virtual mub_tb_dev_if vif, mub_tb_channel channel);
       this.name       = name;
@@ -1082,6 +1174,8 @@ package mub_tb_pkg;
       gain_known      = 1'b0;
       clip_count      = 0;
       dump_fd         = 0;
+      switch_ns       = 50.0;
+      port_known      = 1'b0;
     endfunction
 
     // write every ADC sample with its device time, for offline analysis
@@ -1095,6 +1189,30 @@ package mub_tb_pkg;
       if (t >= change_time + settle_ns) return gain_to_db;
       progress = (t - change_time) / settle_ns;
       return gain_from_db + progress * (gain_to_db - gain_from_db);
+    endfunction
+
+    // weight of port 1 at the ADC at instant t
+    function real port_weight(real t);
+      if (t >= switch_time + switch_ns) return port_to;
+      return port_from + (t - switch_time) / switch_ns * (port_to - port_from);
+    endfunction
+
+    function void follow_switch(real t_edge);
+      logic sel;
+      sel = vif.ant_sel;
+      if ($isunknown(sel)) sel = 1'b0;
+      if (!port_known) begin
+        port_known  = 1'b1;
+        port_sel    = sel;
+        port_from   = real'(sel);
+        port_to     = port_from;
+        switch_time = t_edge;
+      end else if (sel != port_sel) begin
+        port_from   = port_weight(t_edge);
+        port_to     = real'(sel);
+        switch_time = t_edge;
+        port_sel    = sel;
+      end
     endfunction
 
     function logic [5:0] quantise(real value);
@@ -1140,9 +1258,10 @@ package mub_tb_pkg;
         change_time  = t_edge;
         gain_word    = word;
       end
+      follow_switch(t_edge);
       for (int k = 0; k < LANES; k++) begin
         t = t_edge + real'(k) * vif.clk_period / 3.0;
-        if (channel != null) channel.sample_at(t, re, im);
+        if (channel != null) channel.sample_ports(t, port_weight(t), re, im);
         else begin
           re = 0.0;
           im = 0.0;

@@ -26,12 +26,14 @@ package mub_tb_regs_pkg;
   localparam logic [11:0] REG_RX_TS_HI           = 12'h040;
   localparam logic [11:0] REG_RX_STS             = 12'h044;
   localparam logic [11:0] REG_RX_STS_CTR         = 12'h048;
+  localparam logic [11:0] REG_RX_AOA             = 12'h04C;
   localparam logic [11:0] REG_TXS_INFO           = 12'h050;
   localparam logic [11:0] REG_TXS_TIME_LO        = 12'h054;
   localparam logic [11:0] REG_TXS_TIME_HI        = 12'h058;
   localparam logic [11:0] REG_TXS_ANT_TIME_LO    = 12'h05C;
   localparam logic [11:0] REG_TXS_ANT_TIME_HI    = 12'h060;
   localparam logic [11:0] REG_TXS_POP            = 12'h064;
+  localparam logic [11:0] REG_RX_AOA_INFO        = 12'h068;
   localparam logic [11:0] REG_FRAME_CFG          = 12'h080;
   localparam logic [11:0] REG_RF_CFG             = 12'h084;
   localparam logic [11:0] REG_ANT_DELAY          = 12'h088;
@@ -52,6 +54,10 @@ package mub_tb_regs_pkg;
   localparam logic [11:0] REG_CIR_RE             = 12'h0D4;
   localparam logic [11:0] REG_CIR_IM             = 12'h0D8;
   localparam logic [11:0] REG_CIR_INFO           = 12'h0DC;
+  localparam logic [11:0] REG_AOA_CFG            = 12'h0E0;
+  localparam logic [11:0] REG_AOA_CAL            = 12'h0E4;
+  localparam logic [11:0] REG_AOA_CAL_CTRL       = 12'h0E8;
+  localparam logic [11:0] REG_AOA_CAL_RES        = 12'h0EC;
   localparam logic [11:0] REG_STS_KEY0           = 12'h100;
   localparam logic [11:0] REG_STS_TX_V0          = 12'h110;
   localparam logic [11:0] REG_STS_RX_V0          = 12'h120;
@@ -79,6 +85,7 @@ package mub_tb_regs_pkg;
   localparam int STATUS_GEN_LSB   = 8;
   localparam int STATUS_TXS_LSB   = 16;
   localparam int STATUS_STS_READY = 22;
+  localparam int STATUS_AOA_BUSY  = 23;
 
   // sequencer states
   localparam int STATE_IDLE       = 0;
@@ -100,6 +107,7 @@ package mub_tb_regs_pkg;
   localparam int IRQ_COMMIT       = 7;
   localparam int IRQ_ABORT        = 8;
   localparam int IRQ_ERROR        = 9;
+  localparam int IRQ_AOA_CAL_DONE = 10;
   localparam int ERROR_RX_DROPPED = 2;
   localparam int ERROR_RX_CUT     = 3;
   localparam int ERROR_STS_KEY    = 4;
@@ -110,6 +118,7 @@ package mub_tb_regs_pkg;
   localparam int FRAME_MHR_LSB    = 4;
   localparam int FRAME_STS_MODE   = 12;
   localparam int FRAME_STS_SEG    = 13;
+  localparam int FRAME_AOA_MODE   = 15;
   localparam int FRAME_NREP_LSB   = 16;
   localparam int FRAME_NCIR_LSB   = 24;
 
@@ -128,6 +137,18 @@ package mub_tb_regs_pkg;
   localparam int RX_STS_DIFF_LSB  = 0;
   localparam int RX_STS_QUAL_LSB  = 16;
   localparam int RX_STS_FAIL      = 24;
+
+  // AOA_CAL_CTRL, AOA_CAL_RES, RX_AOA and RX_AOA_INFO
+  localparam int AOA_CAL_START    = 0;
+  localparam int AOA_CAL_LOAD     = 1;
+  localparam int AOA_CAL_LOG2N    = 4;
+  localparam int AOA_RES_MEAN     = 0;
+  localparam int AOA_RES_COH      = 16;
+  localparam int AOA_RES_DONE     = 31;
+  localparam int RX_AOA_PDOA      = 0;
+  localparam int RX_AOA_ANGLE     = 16;
+  localparam int RX_AOA_MAG0      = 0;
+  localparam int RX_AOA_MAG1      = 16;
 
   // TXS_INFO
   localparam int TXS_VALID        = 0;
@@ -155,5 +176,6 @@ package mub_tb_regs_pkg;
   localparam logic [31:0] RF_CFG_RESET    = 32'h0000_0D00;
   localparam int          GENERATION_RESET = 0;
   localparam logic [31:0] STS_CTRL_RESET  = 32'h4020_2080;
+  localparam logic [31:0] AOA_CFG_RESET   = 32'h0000_8000;
 
 endpackage

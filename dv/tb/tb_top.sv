@@ -724,8 +724,8 @@ module tb_top;
       apb[d].read_expect(REG_CMD, 32'h0);
       apb[d].read_expect(REG_TXS_INFO, 32'h0);
 
-      // no register at 0x04C or 0xFFC, and ID is read-only
-      apb[d].read(12'h04C, data, 1'b1);
+      // no register at 0x06C or 0xFFC, and ID is read-only
+      apb[d].read(12'h06C, data, 1'b1);
       if (data !== 32'h0) fail($sformatf("%s: read data %h with PSLVERR", name_of(d), data));
       apb[d].read(12'hFFC, data, 1'b1);
       apb[d].write(12'hFFC, 32'hFFFF_FFFF, 1'b1);
@@ -898,6 +898,43 @@ module tb_top;
     if (sum_sq / 20000.0 > 1.04 * value || sum_sq / 20000.0 < 0.96 * value)
       fail($sformatf("noise power %f, expected %f", sum_sq / 20000.0, value));
 
+    // second port: phase and lead of a path from 35 degrees, ports with RF offsets
+    path.noise_on = 1'b0;
+    path.cfo_ghz  = 0.0;
+    path.phase0   = 0.0;
+    path.clear_taps();
+    path.add_tap(20.0, 1.0, 0.7, 35.0 * PI / 180.0);
+    path.sample_at(300.0 * ts + 20.0 + 10.0 * ts, expect_re, expect_im);
+    path.sample_ports(300.0 * ts + 20.0 + 10.0 * ts, 1.0, re, im);
+    if (re != expect_re || im != expect_im) fail("one-port channel depends on the switch");
+    path.set_ports(0.5, 8.0 * 0.9984, 0.3, -1.1);
+    begin
+      real re_0, im_0, re_1, im_1, turn, expect_turn, lead;
+      path.sample_ports(300.0 * ts + 20.0 + 10.0 * ts, 0.0, re_0, im_0);
+      path.sample_ports(300.0 * ts + 20.0 + 10.0 * ts, 1.0, re_1, im_1);
+      turn        = $atan2(im_1 * re_0 - re_1 * im_0, re_1 * re_0 + im_1 * im_0);
+      expect_turn = 2.0 * PI * 0.5 * $sin(35.0 * PI / 180.0) + (-1.1 - 0.3);
+      expect_turn = expect_turn - 2.0 * PI * $floor((expect_turn + PI) / (2.0 * PI));
+      if ((turn - expect_turn) ** 2 > 1.0e-12 || (re_0 - 10.0 * $cos(1.0)) ** 2
+          + (im_0 - 10.0 * $sin(1.0)) ** 2 > 1.0e-4)
+        fail($sformatf("second port: phase %f, expected %f, port 0 (%f, %f)", turn,
+                       expect_turn, re_0, im_0));
+
+      // port 1 crosses half height earlier by d sin(theta) / c
+      lead = 0.5 * $sin(35.0 * PI / 180.0) / (8.0 * 0.9984);
+      path.sample_ports(300.0 * ts + 20.0 - lead, 1.0, re_1, im_1);
+      if ((re_1 * re_1 + im_1 * im_1 - 25.0) ** 2 > 1.0e-4 || lead < 0.035 || lead > 0.036)
+        fail($sformatf("second port: %f at the half-height instant, lead %f ns",
+                       $sqrt(re_1 * re_1 + im_1 * im_1), lead));
+
+      // halfway through the switch both ports count half
+      path.sample_ports(300.0 * ts + 20.0 + 10.0 * ts, 0.5, re, im);
+      if ((re - 0.5 * (re_0 + 10.0 * $cos(expect_turn + 1.0))) ** 2 + (im - 0.5 * (im_0
+          + 10.0 * $sin(expect_turn + 1.0))) ** 2 > 1.0e-4)
+        fail($sformatf("second port: (%f, %f) halfway through the switch", re, im));
+    end
+    cover_hit("channel_two_ports");
+
     // amplifier law, settling and ADC clipping
     amp = new("model", dev_a, null);
     if (amp.quantise(100.0) != 6'd31 || amp.quantise(-100.0) != 6'b10_0000
@@ -910,6 +947,12 @@ module tb_top;
     if (amp.gain_db_now(100.0 + amp.settle_ns / 2.0) != -15.0
         || amp.gain_db_now(100.0 + amp.settle_ns) != 0.0)
       fail("amplifier settling");
+    amp.port_from   = 0.0;
+    amp.port_to     = 1.0;
+    amp.switch_time = 100.0;
+    if (amp.port_weight(100.0 + amp.switch_ns / 2.0) != 0.5
+        || amp.port_weight(100.0 + amp.switch_ns) != 1.0 || amp.port_weight(100.0) != 0.0)
+      fail("antenna switch settling");
   endtask
 
   `include "tb_top_rx.svh"
