@@ -28,20 +28,20 @@ module mub_sts
   // Frame control
   // ===========================================================================
   // A frame is dropped at an abort and at the start of the next one
-  logic                       clear;
-  logic                       frame_r;
-  logic                       sfd_seen_r;
-  logic                [ 1:0] seg_r;
-  logic                       ok_r;
-  logic       [STS_CTR_W-1:0] ctr_r;
-  logic                [15:0] ant_delay_r;
-  logic          [SIDX_W-1:0] sfd_idx_r;
-  logic signed  [DRIFT_W-1:0] drift_r;
-  logic                       ts_seen_r;
-  logic          [TIME_W-1:0] ts_r;
-  logic                       ts_invalid_r;
-  logic                [15:0] fp_offset_r;
-  logic                       start;
+  logic                        clear;
+  logic                        frame_r;
+  logic                        sfd_seen_r;
+  logic        [          1:0] seg_r;
+  logic                        ok_r;
+  logic        [STS_CTR_W-1:0] ctr_r;
+  logic        [         15:0] ant_delay_r;
+  logic        [   SIDX_W-1:0] sfd_idx_r;
+  logic signed [  DRIFT_W-1:0] drift_r;
+  logic                        ts_seen_r;
+  logic        [   TIME_W-1:0] ts_r;
+  logic                        ts_invalid_r;
+  logic        [         15:0] fp_offset_r;
+  logic                        start;
 
   assign clear = i_rx_cmd.abort || i_tl.abort || i_tl.frame_start;
   assign start = i_tl.sfd && frame_r && !sfd_seen_r && !clear;

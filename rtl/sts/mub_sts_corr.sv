@@ -98,7 +98,7 @@ module mub_sts_corr
                    && (pos_r >= POS_W'(CHIP_SAMPLES - LANES));
 
   assign last_diff = last_r - i_smp.idx;
-  assign o_last    = (state_r != C_IDLE) && i_smp.valid && (last_diff < SIDX_W'(LANES));
+  assign o_last = (state_r != C_IDLE) && i_smp.valid && (last_diff < SIDX_W'(LANES));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -297,11 +297,11 @@ module mub_sts_corr
   // with the last beat's lane 2. A pair ending on an even window position
   // starts on an odd one and belongs to E_1. Lanes 0 and 2 of a beat always
   // share a parity and lane 1 has the other.
-  logic signed [STS_PAIR_W-1:0]   pair_re_r[LANES];
-  logic signed [STS_PAIR_W-1:0]   pair_im_r[LANES];
+  logic signed [  STS_PAIR_W-1:0] pair_re_r     [LANES];
+  logic signed [  STS_PAIR_W-1:0] pair_im_r     [LANES];
   logic                           pair_odd_d_r;
-  logic        [  LANE_E_W-1:0]   pair_sq[LANES];
-  logic        [  BEAT_E_W-1:0]   outer_energy;
+  logic        [    LANE_E_W-1:0] pair_sq       [LANES];
+  logic        [    BEAT_E_W-1:0] outer_energy;
   logic        [STS_ENERGY_W-1:0] energy_even_r;
   logic        [STS_ENERGY_W-1:0] energy_odd_r;
   logic        [STS_ENERGY_W-1:0] energy_r;

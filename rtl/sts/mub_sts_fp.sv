@@ -10,8 +10,8 @@ module mub_sts_fp
     input logic i_clear,
 
     // Settings, taken in the clock of the last needed sample
-    input logic           i_last,
-    input mub_sts_ctrl_s  i_ctrl,
+    input logic          i_last,
+    input mub_sts_ctrl_s i_ctrl,
 
     // Correlator ring
     input  logic                           i_done,
@@ -21,16 +21,16 @@ module mub_sts_fp
     input  logic signed [   STS_ACC_W-1:0] i_head_im,
 
     // Frame values, held from tl.sfd to the result
-    input logic                      i_ok,
-    input logic       [SIDX_W-1:0]   i_sfd_idx,
-    input logic signed [DRIFT_W-1:0] i_drift,
-    input logic       [       1:0]   i_seg,
-    input logic       [      15:0]   i_ant_delay,
-    input logic       [STS_CTR_W-1:0] i_ctr,
-    input logic                      i_ts_seen,
-    input logic       [TIME_W-1:0]   i_ts,
-    input logic                      i_ts_invalid,
-    input logic       [      15:0]   i_fp_offset,
+    input logic                        i_ok,
+    input logic        [   SIDX_W-1:0] i_sfd_idx,
+    input logic signed [  DRIFT_W-1:0] i_drift,
+    input logic        [          1:0] i_seg,
+    input logic        [         15:0] i_ant_delay,
+    input logic        [STS_CTR_W-1:0] i_ctr,
+    input logic                        i_ts_seen,
+    input logic        [   TIME_W-1:0] i_ts,
+    input logic                        i_ts_invalid,
+    input logic        [         15:0] i_fp_offset,
 
     output mub_sts_res_s o_res
 );
@@ -81,14 +81,14 @@ module mub_sts_fp
     F_RESULT
   } fp_e;
 
-  fp_e state_r;
+  fp_e                              state_r;
 
   // ===========================================================================
   // Settings
   // ===========================================================================
-  mub_sts_ctrl_s             ctrl_r;
-  logic [STS_ENERGY_W-1:0] energy_r;
-  logic [       THR_W-1:0] thr_r;
+  mub_sts_ctrl_s                    ctrl_r;
+  logic          [STS_ENERGY_W-1:0] energy_r;
+  logic          [       THR_W-1:0] thr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,23 +113,23 @@ module mub_sts_fp
   // ---------------------------------------------------------------------------
   // Power and magnitude pipeline
   // ---------------------------------------------------------------------------
-  logic                    s1_valid_r;
-  logic [      SLOT_W-1:0] s1_slot_r;
-  logic [       RAIL_W-1:0] s1_re_r;
-  logic [       RAIL_W-1:0] s1_im_r;
-  logic                    s2_valid_r;
-  logic [      SLOT_W-1:0] s2_slot_r;
-  logic [       AMP_W-1:0] s2_mag_r;
-  logic [    2*HI_W-1:0]   s2_hh_r;
-  logic [HI_W+LO_W-1:0]    s2_hl_r;
-  logic [    2*LO_W-1:0]   s2_ll_r;
-  logic                    s3_valid_r;
-  logic [      SLOT_W-1:0] s3_slot_r;
-  logic [       AMP_W-1:0] s3_mag_r;
-  logic [   STS_POW_W-1:0] s3_pow_r;
-  logic [     2*HI_W+1:0]  hh_sum;
-  logic [HI_W+LO_W+1:0]    hl_sum;
-  logic [     2*LO_W+1:0]  ll_sum;
+  logic                 s1_valid_r;
+  logic [   SLOT_W-1:0] s1_slot_r;
+  logic [   RAIL_W-1:0] s1_re_r;
+  logic [   RAIL_W-1:0] s1_im_r;
+  logic                 s2_valid_r;
+  logic [   SLOT_W-1:0] s2_slot_r;
+  logic [    AMP_W-1:0] s2_mag_r;
+  logic [   2*HI_W-1:0] s2_hh_r;
+  logic [HI_W+LO_W-1:0] s2_hl_r;
+  logic [   2*LO_W-1:0] s2_ll_r;
+  logic                 s3_valid_r;
+  logic [   SLOT_W-1:0] s3_slot_r;
+  logic [    AMP_W-1:0] s3_mag_r;
+  logic [STS_POW_W-1:0] s3_pow_r;
+  logic [   2*HI_W+1:0] hh_sum;
+  logic [HI_W+LO_W+1:0] hl_sum;
+  logic [   2*LO_W+1:0] ll_sum;
 
   function automatic logic [RAIL_W-1:0] magnitude(input logic signed [STS_ACC_W-1:0] value);
     return RAIL_W'(value[STS_ACC_W-1] ? -value : value);
@@ -137,15 +137,15 @@ module mub_sts_fp
 
   // Each rail is squared in halves, x = 2^11 h + l, so no stage holds a full
   // 21-bit product
-  logic [    2*HI_W-1:0] hh_nxt;
-  logic [HI_W+LO_W-1:0]  hl_nxt;
-  logic [    2*LO_W-1:0] ll_nxt;
-  logic [2*HI_W-1:0]     hh_im;
-  logic [HI_W+LO_W-1:0]  hl_im;
-  logic [2*LO_W-1:0]     ll_im;
-  logic [RAIL_W-1:0]      rail_max;
-  logic [RAIL_W-1:0]      rail_min;
-  logic [RAIL_W-1:0]      min_part;
+  logic [   2*HI_W-1:0] hh_nxt;
+  logic [HI_W+LO_W-1:0] hl_nxt;
+  logic [   2*LO_W-1:0] ll_nxt;
+  logic [   2*HI_W-1:0] hh_im;
+  logic [HI_W+LO_W-1:0] hl_im;
+  logic [   2*LO_W-1:0] ll_im;
+  logic [   RAIL_W-1:0] rail_max;
+  logic [   RAIL_W-1:0] rail_min;
+  logic [   RAIL_W-1:0] min_part;
 
   always_comb begin
     hh_nxt   = (2 * HI_W)'(s1_re_r[RAIL_W-1:LO_W]) * (2 * HI_W)'(s1_re_r[RAIL_W-1:LO_W]);
@@ -177,19 +177,19 @@ module mub_sts_fp
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
     end
-    s1_slot_r  <= rot_cnt_r;
-    s1_re_r    <= magnitude(i_head_re);
-    s1_im_r    <= magnitude(i_head_im);
-    s2_slot_r  <= s1_slot_r;
-    s2_mag_r   <= AMP_W'(rail_max) + AMP_W'(min_part);
-    s2_hh_r    <= hh_nxt;
-    s2_hl_r    <= hl_nxt;
-    s2_ll_r    <= ll_nxt;
+    s1_slot_r <= rot_cnt_r;
+    s1_re_r <= magnitude(i_head_re);
+    s1_im_r <= magnitude(i_head_im);
+    s2_slot_r <= s1_slot_r;
+    s2_mag_r <= AMP_W'(rail_max) + AMP_W'(min_part);
+    s2_hh_r <= hh_nxt;
+    s2_hl_r <= hl_nxt;
+    s2_ll_r <= ll_nxt;
     s2_hh_im_r <= hh_im;
     s2_hl_im_r <= hl_im;
     s2_ll_im_r <= ll_im;
-    s3_slot_r  <= s2_slot_r;
-    s3_mag_r   <= s2_mag_r;
+    s3_slot_r <= s2_slot_r;
+    s3_mag_r <= s2_mag_r;
     s3_pow_r   <= (STS_POW_W'(hh_sum) << (2 * LO_W)) + (STS_POW_W'(hl_sum) << (LO_W + 1))
                 + STS_POW_W'(ll_sum);
   end
@@ -218,17 +218,17 @@ module mub_sts_fp
   // t_f is the first lag over both thresholds. t_m is the first lag from t_f
   // with P[t] >= P[t + 1], taken when lag t + 1 arrives, and the second-last
   // lag when none is found.
-  logic                    found_r;
-  logic                    settled_r;
-  logic [   SLOT_W-1:0]    peak_r;
-  logic [STS_POW_W-1:0]    prev_pow_r;
-  logic [    AMP_W-1:0]    mag1_r;
-  logic [    AMP_W-1:0]    mag2_r;
-  logic [STS_POW_W-1:0]    peak_pow_r;
-  logic [    AMP_W-1:0]    before_r;
-  logic [    AMP_W-1:0]    centre_r;
-  logic [    AMP_W-1:0]    after_r;
-  logic                    search;
+  logic                 found_r;
+  logic                 settled_r;
+  logic [   SLOT_W-1:0] peak_r;
+  logic [STS_POW_W-1:0] prev_pow_r;
+  logic [    AMP_W-1:0] mag1_r;
+  logic [    AMP_W-1:0] mag2_r;
+  logic [STS_POW_W-1:0] peak_pow_r;
+  logic [    AMP_W-1:0] before_r;
+  logic [    AMP_W-1:0] centre_r;
+  logic [    AMP_W-1:0] after_r;
+  logic                 search;
 
   assign search = s3_valid_r && pass2_r;
 
@@ -276,10 +276,10 @@ module mub_sts_fp
     return {lead, 3'b000} + LOG_W'(3'({value, 3'b000} >> lead));
   endfunction
 
-  logic [    LOG_W-1:0] log_peak_r;
-  logic [    LOG_W-1:0] log_energy_r;
-  logic [STS_QUAL_W-1:0] quality;
-  logic signed [LOG_W:0] log_diff;
+  logic        [     LOG_W-1:0] log_peak_r;
+  logic        [     LOG_W-1:0] log_energy_r;
+  logic        [STS_QUAL_W-1:0] quality;
+  logic signed [       LOG_W:0] log_diff;
 
   assign log_diff = signed'({1'b0, log_peak_r}) - signed'({1'b0, log_energy_r});
   assign quality  = log_diff[LOG_W] ? '0
@@ -288,18 +288,18 @@ module mub_sts_fp
   // ---------------------------------------------------------------------------
   // Three-point fit, one quotient bit per clock
   // ---------------------------------------------------------------------------
-  logic signed [AMP_W:0]   fit_u;
-  logic signed [AMP_W:0]   fit_w;
-  logic        [AMP_W-1:0] side_min;
-  logic        [AMP_W-1:0] fit_u_mag;
-  logic                    u_neg_r;
-  logic                    frac_zero_r;
-  logic                    frac_full_r;
-  logic        [NUM_W-1:0] rem_r;
-  logic        [AMP_W-1:0] den_r;
+  logic signed [   AMP_W:0] fit_u;
+  logic signed [   AMP_W:0] fit_w;
+  logic        [ AMP_W-1:0] side_min;
+  logic        [ AMP_W-1:0] fit_u_mag;
+  logic                     u_neg_r;
+  logic                     frac_zero_r;
+  logic                     frac_full_r;
+  logic        [ NUM_W-1:0] rem_r;
+  logic        [ AMP_W-1:0] den_r;
   logic        [QUOT_W-1:0] quot_r;
-  logic        [     2:0]  bit_r;
-  logic        [NUM_W-1:0] trial;
+  logic        [       2:0] bit_r;
+  logic        [ NUM_W-1:0] trial;
   logic signed [FRAC_W-1:0] frac;
 
   assign side_min  = (before_r < after_r) ? before_r : after_r;
@@ -319,10 +319,10 @@ module mub_sts_fp
   // ---------------------------------------------------------------------------
   // Drift motion, one multiply per frame
   // ---------------------------------------------------------------------------
-  logic        [      15:0] drift_k;
-  logic signed [PROD_W-1:0] drift_prod_r;
+  logic        [        15:0] drift_k;
+  logic signed [  PROD_W-1:0] drift_prod_r;
   logic signed [MOTION_W-1:0] drift_corr_r;
-  logic signed [PROD_W-1:0] drift_round;
+  logic signed [  PROD_W-1:0] drift_round;
 
   always_comb begin
     case (i_seg)
@@ -342,11 +342,11 @@ module mub_sts_fp
   // ---------------------------------------------------------------------------
   // Time and difference
   // ---------------------------------------------------------------------------
-  logic        [TIME_W-1:0] ts_sts_r;
-  logic        [TIME_W-1:0] raw_diff;
+  logic        [    TIME_W-1:0] ts_sts_r;
+  logic        [    TIME_W-1:0] raw_diff;
   logic signed [STS_DIFF_W-1:0] diff_r;
-  logic        [SIDX_W-1:0] peak_idx;
-  logic signed [SLOT_W:0]   peak_lag;
+  logic        [    SIDX_W-1:0] peak_idx;
+  logic signed [      SLOT_W:0] peak_lag;
 
   assign peak_lag = signed'({1'b0, peak_r}) + (SLOT_W + 1)'(STS_LAG_FIRST);
   assign peak_idx = i_sfd_idx + SIDX_W'(peak_lag);
@@ -365,21 +365,21 @@ module mub_sts_fp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      state_r     <= F_IDLE;
-      rot_cnt_r   <= '0;
-      pass2_r     <= 1'b0;
-      o_res       <= '0;
-      u_neg_r     <= 1'b0;
-      frac_zero_r <= 1'b1;
-      frac_full_r <= 1'b0;
-      rem_r       <= '0;
-      den_r       <= '0;
-      quot_r      <= '0;
-      bit_r       <= '0;
-      log_peak_r  <= '0;
+      state_r      <= F_IDLE;
+      rot_cnt_r    <= '0;
+      pass2_r      <= 1'b0;
+      o_res        <= '0;
+      u_neg_r      <= 1'b0;
+      frac_zero_r  <= 1'b1;
+      frac_full_r  <= 1'b0;
+      rem_r        <= '0;
+      den_r        <= '0;
+      quot_r       <= '0;
+      bit_r        <= '0;
+      log_peak_r   <= '0;
       log_energy_r <= '0;
-      ts_sts_r    <= '0;
-      diff_r      <= '0;
+      ts_sts_r     <= '0;
+      diff_r       <= '0;
     end else begin
       o_res.valid <= 1'b0;
 
@@ -440,7 +440,7 @@ module mub_sts_fp
         end
 
         F_TIME: begin
-          state_r  <= F_TS;
+          state_r <= F_TS;
           ts_sts_r <= {peak_idx, 6'b000000} + TIME_W'(frac) - TIME_W'(drift_corr_r)
                     + TIME_W'(STS_ALIGN) - TIME_W'(i_ant_delay);
         end
