@@ -634,7 +634,7 @@ so.
      - The mask gates only the accumulation of lags and energy. Both
        instances run in every STS frame (STS unit description, section
        4.4).
-     - to be written: sts_corr_mask, and the assertion a_takes_equal in
+     - to be written: sts_corr_mask, and the assertion takes_equal_a in
        every STS test
    * - A12
      - A TX start during an O segment. o_ant_sel stayed on port O for

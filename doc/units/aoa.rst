@@ -95,10 +95,12 @@ against instance O's own energy reference E_O:
 
 with the STS_THRESH that the frame's search read. Both ports are read at
 the same lag, so a delay difference between the two ports' signal paths
-moves the path on O away from t_m. A quarter sample (250 ps) of
-difference costs about 1.2 dB of the O magnitude for a path that lies on
-a lag, and half a sample about 2.5 dB. The interface specification
-therefore requires the two paths to match within a quarter sample.
+moves the path on O away from t_m. For a path that lies on a lag, the
+reference model's analog path (held samples through the receive filter)
+loses up to 1.3 dB of the O magnitude for a quarter sample (250 ps) of
+difference and up to 3.1 dB for half a sample. The interface
+specification therefore requires the two paths to match within a
+quarter sample.
 
 4 Arithmetic
 ============

@@ -157,7 +157,8 @@ AoA frame, N_seg 4            0 and 3     1 and 2
 
 Both instances run in every STS frame, so they take chips in the same
 clocks. Instance R's takes drive the generator, and the assertion
-a_takes_equal checks that those of instance O are equal in every clock.
+takes_equal_a checks that those of instance O are equal in every clock,
+as done_equal_a does for the end of both correlations.
 Instance O's values are used only by the lag read of section 5.6.
 
 5 First path and result
@@ -301,6 +302,17 @@ searches t_f and t_m on the stream of lags. P is formed exactly in a
 three-stage pipeline, each rail squared in two halves (x = 2^11 h + l).
 drift_corr takes one registered 24 by 16 bit multiply and a registered
 rounding shift.
+
+Instance O's accumulators turn as a ring in step with instance R's
+through both passes. The peak t_m is settled when lag t_m + 1 leaves the
+power pipeline, four turns after t_m was at the head, so t_m then lies
+in slot 60 of both rings. Both rings therefore turn three more times after
+the second pass, 131 turns in all, and mub_sts captures slot 60 of both
+instances in the clock in which t_m settles. A path on lag +6 or +7
+settles as t_m = +6 in the same way. Once the search is over, the power
+pipeline takes the captured value of instance O in place of the ring's
+head and gives P_O[t_m] for the check of section 5.6, so the lag values
+add no clock to the result.
 
 5.6 Lag values for the AoA unit
 -------------------------------
