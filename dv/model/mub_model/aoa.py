@@ -255,6 +255,25 @@ def lag_values(correlation_ref, correlation_other, peak_lag, ant_sel, first_lag=
     return (other, ref) if ant_sel else (ref, other)
 
 
+@dataclasses.dataclass
+class LagFields:
+    path: bool = False
+    port0: tuple = (0, 0)
+    port1: tuple = (0, 0)
+    other_ok: bool = False
+
+
+def lag_fields(correlation_ref, correlation_other, energy_other, peak_lag, ant_sel, thresh,
+               first_lag=-56):
+    """The fields of mub_aoa_lag_s, all zero when no lag of R crossed the threshold."""
+    if peak_lag is None:
+        return LagFields()
+    port0, port1 = lag_values(correlation_ref, correlation_other, peak_lag, ant_sel, first_lag)
+    return LagFields(path=True, port0=parts(complex(port0)), port1=parts(complex(port1)),
+                     other_ok=other_ok(correlation_other, energy_other, peak_lag, thresh,
+                                       first_lag))
+
+
 # ------------------------------------------------------------------------------
 # Calibration run
 # ------------------------------------------------------------------------------

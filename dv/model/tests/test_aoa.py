@@ -195,6 +195,12 @@ def test_vectoring_error_bound():
             assert abs(error) <= vector_bound(math.hypot(x, y)), (x, y)
 
 
+def test_phasor_parts_fit_sixteen_bits():
+    largest = max(max(abs(part) for part in aoa.cordic_rotate(raw))
+                  for raw in range(-32768, 32768))
+    assert largest <= 26985
+
+
 def test_rotation_phasor():
     # every phasor is 2^14 G at the given angle, within the rounding of the
     # table and the floors of the shifts
@@ -213,7 +219,7 @@ def test_angle_of_every_sine():
     for s15 in range(-32767, 32768, 3):
         theta = math.asin(s15 / 2 ** 15)
         angle, _ = aoa.cordic_vector(aoa.cosine(s15), s15)
-        assert -16384 <= angle <= 16384
+        assert -16302 <= angle <= 16302
         assert abs(angle - aoa.angle_units(theta)) <= angle_bound(theta, 0.0) - aoa.angle_units(
             0.5 / 2 ** 15 / math.cos(theta))
 
@@ -378,6 +384,21 @@ def test_drift_k_of_segment_sets():
         sts_drift_k(4, 0b1101)
     with pytest.raises(ValueError):
         sts_drift_k(4, 0)
+
+
+def test_lag_fields():
+    correlation_ref = np.arange(64) * (3 + 1j)
+    correlation_other = np.arange(64) * (1 - 2j)
+    fields = aoa.lag_fields(correlation_ref, correlation_other, 100.0, 4, 1, 128)
+    assert fields.path and fields.port1 == (180, 60) and fields.port0 == (60, -120)
+    # 8 (60^2 + 120^2) = 144,000 against 128 E_O
+    assert fields.other_ok
+    assert not aoa.lag_fields(correlation_ref, correlation_other, 1125.0, 4, 1, 128).other_ok
+    assert aoa.lag_fields(correlation_ref, correlation_other, 1124.0, 4, 1, 128).other_ok
+    assert aoa.lag_fields(correlation_ref, correlation_other, 1.0, None, 0, 128) == \
+        aoa.LagFields(False, (0, 0), (0, 0), False)
+    # instance O of a frame that is not an AoA frame sums nothing
+    assert not aoa.lag_fields(correlation_ref, np.zeros(64), 0.0, 4, 0, 0).other_ok
 
 
 def test_masked_correlation_and_energy():
