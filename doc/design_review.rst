@@ -537,8 +537,10 @@ so.
        path. The two ports' signal paths must match within a quarter
        sample (interface specification, section 5.12.1), and ANT_DELAY
        does not correct the phase.
-     - to be written: sts_rx_aoa_seg2 and sts_rx_aoa_seg4 (lag values
-       of both instances at t_m against the model)
+     - test_noise_free_angle_from_the_correlations of the reference
+       model's test_aoa.py (both ports read at t_m). To be written:
+       sts_rx_aoa_seg2 and sts_rx_aoa_seg4 (lag values of both
+       instances at t_m against the model)
    * - A2
      - Port O is disconnected, or a jammer sends only during the O
        segments. Instance R passes, so the angle of noise is reported as
@@ -571,8 +573,9 @@ so.
      - One geometry (AoA unit description, section 7). Port 1 lies at
        +d, its delay is shorter by (d / lambda) sin(theta) / f_c and its
        phase leads, and both channel models follow it.
-     - to be written: the reference model's geometry test and
-       top_aoa_angles
+     - test_port_taps_follow_the_geometry and
+       test_noise_free_angle_from_the_correlations of the reference
+       model's test_aoa.py. To be written: top_aoa_angles
    * - A5
      - A calibration run of equal phases. COHERENCE divided the
        CORDIC's x output by the gain once instead of twice and read 421,
@@ -581,14 +584,18 @@ so.
      - COHERENCE = min(255, floor(X C / 2^(n + 30))) with C =
        6,186,701, which is 256 times the mean phasor's length (AoA unit
        description, section 5).
-     - to be written: aoa_cal_run against the model
+     - test_coherence_formula and
+       test_coherence_of_equal_and_spread_phases of the reference
+       model's test_aoa.py. To be written: aoa_cal_run against the
+       model
    * - A6
      - LOG2N = 12 wraps the 26-bit sums after 1,244 frames. A write of
        LOG2N during a run could leave the run waiting for a count it has
        passed, so BUSY never dropped.
      - Medium
      - LOG2N and LOAD are latched at START, and values 9 to 15 act as 8.
-     - to be written: aoa_cal_log2n, host_aoa
+     - test_calibration_run_states of the reference model's
+       test_aoa.py. To be written: aoa_cal_log2n, host_aoa
    * - A7
      - START in the clock of a frame's sum, START in the clock of a
        completion, a frame with no packet and a frame that began before
@@ -616,7 +623,11 @@ so.
      - Port-numbered lag values with no conjugation, a prescale to 30
        bits, a 33-bit CORDIC with its table and rules, and c15 unsigned
        (AoA unit description, section 4).
-     - to be written: aoa_random_lags (bit-exact against the model)
+     - test_half_turn_after_prescale_fits_the_datapath,
+       test_vectoring_cordic_hand_trace,
+       test_zero_vector_follows_the_iterations and the other
+       arithmetic tests of the reference model's test_aoa.py. To be
+       written: aoa_random_lags (bit-exact against the model)
    * - A10
      - Two segments with a residual carrier offset of 1.8 kHz. The
        5,120 samples between the O and R segments give up to 3.3
@@ -634,8 +645,10 @@ so.
      - The mask gates only the accumulation of lags and energy. Both
        instances run in every STS frame (STS unit description, section
        4.4).
-     - to be written: sts_corr_mask, and the assertion takes_equal_a in
-       every STS test
+     - test_masked_correlation_and_energy of the reference model's
+       test_aoa.py. To be written: sts_rx_aoa_* (instance O with an
+       empty mask in every frame that is not an AoA frame) and the
+       assertion takes_equal_a in every STS test
    * - A12
      - A TX start during an O segment. o_ant_sel stayed on port O for
        about two clocks of TX_SEND.
@@ -661,4 +674,6 @@ so.
      - The STS unit description gives K for every mask, the bound with
        N_R segments and the expected miss rate (sections 5.1, 5.3 and
        5.4).
-     - to be written: sts_rx_aoa_seg2 (K of segment 1 alone)
+     - test_drift_k_of_segment_sets of the reference model's
+       test_aoa.py. To be written: sts_rx_aoa_seg2 (K of segment 1
+       alone)
