@@ -11,7 +11,7 @@ JOBS        ?= $(shell nproc)
 # ------------------------------------------------------------------------------
 # Builds: top module and file list, each linted and elaborated whole
 # ------------------------------------------------------------------------------
-BUILDS      ?= mub_top:rtl/mub_top.f
+BUILDS      ?= mub_top:rtl/mub_top.f mub_aoa:rtl/aoa/aoa.f
 COMMON_F    := rtl/common/common.f
 MACROS_F    := rtl/macros/macros.f
 WAIVERS     := rtl/lint_waivers.vlt

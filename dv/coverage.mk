@@ -5,7 +5,7 @@
 COV_BUILD     ?= $(BUILD)/coverage
 COV_JOBS      ?= 3
 COV_SEEDS     ?= first
-COV_LISTS     ?= unit_acq unit_cir unit_fe unit_fp unit_host unit_rake unit_rx unit_sts unit_tx top integ
+COV_LISTS     ?= unit_acq unit_aoa unit_cir unit_fe unit_fp unit_host unit_rake unit_rx unit_sts unit_tx top integ
 
 .PHONY: coverage coverage-report
 

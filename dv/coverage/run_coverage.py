@@ -23,7 +23,7 @@ sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 import pool  # noqa: E402
 from run_tests import expected_seconds  # noqa: E402
 
-DEFAULT_LISTS = ["unit_acq", "unit_cir", "unit_fe", "unit_fp", "unit_host",
+DEFAULT_LISTS = ["unit_acq", "unit_aoa", "unit_cir", "unit_fe", "unit_fp", "unit_host",
                  "unit_rake", "unit_rx", "unit_sts", "unit_tx", "top", "integ"]
 DEFAULT_FLAGS = ("--binary --timing --assert --coverage-line --coverage-user "
                  "--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-initial unique -O2 "
