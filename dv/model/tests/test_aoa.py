@@ -8,9 +8,9 @@ import numpy as np
 import pytest
 
 from mub_model import aoa
-from mub_model.channel import (AoaPath, add_noise, port_taps, switch_ports, switch_schedule,
-                               two_port_receive)
-from mub_model.rx_float import (STS_LAGS, sts_correlate, sts_drift_k, sts_energy,
+from mub_model.channel import (AoaPath, add_noise, analog_receive, port_taps, switch_ports,
+                               switch_schedule, two_port_receive)
+from mub_model.rx_float import (STS_LAGS, Finger, sts_correlate, sts_drift_k, sts_energy,
                                 sts_first_path, sts_segments)
 from mub_model.tx import transmit_sts
 
@@ -589,3 +589,26 @@ def test_calibration_run_removes_an_rf_offset():
     bound = angle_bound(theta, 5 * own + raw_bound(port0, port1) + cal_bound)
     assert abs(fields.angle - aoa.angle_units(theta)) <= bound
     assert abs(aoa.aoa_result(port0, port1).angle - aoa.angle_units(theta)) > 4 * bound
+
+
+def test_port_delay_difference_loss():
+    # Both ports are read at R's peak lag, so a later or earlier path on O
+    # loses magnitude there. Over the sample fractions, the worse direction
+    # loses the most for a path on a lag: 1.3 dB for a quarter sample and
+    # 3.1 dB for half a sample with the analog path of the model.
+    frame = transmit_sts(KEY, 3, 16, 1)
+    samples = np.concatenate([np.zeros(RECORD_LEAD), frame.samples])
+    sfd = RECORD_LEAD + frame.sfd_offset + 3
+    worst = {}
+    for fraction in np.arange(8) / 8:
+        delay = 3.0 + fraction
+        ref, energy = sts_correlate(analog_receive(samples, [Finger(delay, 1.0)]), sfd,
+                                    frame.chips, 1)
+        peak = sts_first_path(ref, energy).peak_lag - STS_LAGS[0]
+        for shift in (0.25, -0.25, 0.5, -0.5):
+            other, _ = sts_correlate(analog_receive(samples, [Finger(delay + shift, 1.0)]), sfd,
+                                     frame.chips, 1)
+            loss = -20 * math.log10(abs(other[peak]) / abs(ref[peak]))
+            worst[abs(shift)] = max(worst.get(abs(shift), (-99, 0)), (loss, fraction))
+    assert 1.2 <= worst[0.25][0] <= 1.4 and worst[0.25][1] == 0
+    assert 3.0 <= worst[0.5][0] <= 3.2 and worst[0.5][1] == 0
