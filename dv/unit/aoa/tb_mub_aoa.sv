@@ -357,6 +357,35 @@ module tb_mub_aoa;
     $display("%0d frames", frames);
   endtask
 
+  // Results with no frame started since reset belong to no AoA frame, so each
+  // passes in its own clock with zero AoA fields
+  task automatic stray_results();
+    mub_sts_res_s sent;
+    for (int index = 0; index < 4; index++) begin
+      results = 0;
+      sent = '{
+          valid: 1'b1,
+          fail: 1'($urandom),
+          diff: STS_DIFF_W'($urandom),
+          quality: STS_QUAL_W'($urandom),
+          ctr: STS_CTR_W'($urandom)
+      };
+      sts_res      <= sent;
+      lag.valid    <= 1'b1;
+      lag.other_ok <= 1'b1;
+      lag.port0    <= '{re: STS_ACC_W'($urandom), im: STS_ACC_W'($urandom)};
+      lag.port1    <= '{re: STS_ACC_W'($urandom), im: STS_ACC_W'($urandom)};
+      @(posedge clk);
+      sts_res <= '0;
+      lag     <= '0;
+      repeat (LATENCY + 10) @(posedge clk);
+      check_eq($sformatf("stray result %0d: results", index), results, 1);
+      check_eq($sformatf("stray result %0d: latency", index), res_cycle - sts_cycle, 0);
+      check_eq($sformatf("stray result %0d: fields", index), res_got == sent, 1);
+      check_eq($sformatf("stray result %0d: frame", index), aoa_got.frame, 0);
+    end
+  endtask
+
   // ===========================================================================
   // Antenna swap
   // ===========================================================================
@@ -512,6 +541,15 @@ module tb_mub_aoa;
           fail("no +vec");
           finish_test();
         end
+        run_file();
+      end
+
+      "after_reset": begin
+        if (!$value$plusargs("vec=%s", vec)) begin
+          fail("no +vec");
+          finish_test();
+        end
+        stray_results();
         run_file();
       end
 
