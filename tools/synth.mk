@@ -13,7 +13,7 @@ SYNTH_THREADS ?= $(shell nproc)
 TIMER_EXE     ?= $(ROUTER_EXE)
 
 SYN_COMMON_F  := rtl/common/common.f
-SYN_UNITS     := host tx fe acq cir fp rake rx sts
+SYN_UNITS     := host tx fe acq cir fp rake rx sts aoa
 
 export SYNTH_THREADS
 
