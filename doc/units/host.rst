@@ -16,6 +16,7 @@ Module             Function
 =================  ==============================================================
 mub_reg_pkg        register offsets, fields, limits and private types
 mub_host_regs      APB4 slave, register file, interrupts, counters, readout
+mub_host_aoa       angle-of-arrival registers, inside mub_host_regs
 mub_host_bank      pending and active banks with commit control
 mub_host_seq       frame sequencer and delayed transmit
 mub_host_txs       transmit status record FIFO
@@ -114,7 +115,62 @@ mub_host_bank against a model of the flags, loads, advances and
 STS_READY, and its properties also run as concurrent assertions in the
 test sva_host_sts.
 
-5 Tests
+5 Angle of arrival
+==================
+
+mub_host_aoa holds AOA_CFG, AOA_CAL, AOA_CAL_CTRL, AOA_CAL_RES, RX_AOA,
+RX_AOA_INFO and the AOA_INVALID and AOA_CLIP bits of RX_STS. It takes the
+writes as mub_host_regs decodes them and returns the read word of its
+registers. mub_host_regs adds STATUS.AOA_CAL_BUSY, IRQ_STATUS.AOA_CAL_DONE
+and the AOA_MODE bit of FRAME_CFG, which passes through the pending and
+active banks like every other frame setting. The rules are those of the
+interface specification, section 5.12. The signals that the host exchanges
+with the AoA unit are given in the following table.
+
+==============  ===  ==============  ============================================
+Port            Dir  Type            Use
+==============  ===  ==============  ============================================
+o_aoa_ctrl      out  mub_aoa_ctrl_s  SPACING and PHASE, cal_start with LOAD and
+                                     LOG2N
+i_aoa_cal       in   mub_aoa_cal_s   busy, the completion event with MEAN,
+                                     COHERENCE and its LOAD flag
+i_ant_swap      in   logic           the AoA unit's request for the other port
+i_rx_aoa        in   mub_aoa_res_s   AoA fields of an STS packet from mub_rx,
+                                     valid with i_rx_sts.valid
+==============  ===  ==============  ============================================
+
+i_sts_res now carries the STS result as the AoA unit passes it on, so the
+RX_V advance and the STS error bits follow that result. The clocks of the
+register actions are given in the following table, with a the access
+clock of the write and d the clock of i_aoa_cal.done.
+
+===============================  ==========================================================
+Event                            Action
+===============================  ==========================================================
+AOA_CFG or AOA_CAL write         o_aoa_ctrl shows the value from clock a + 1
+AOA_CAL_CTRL write with START    cal_start is high in clock a + 1 only, with cal_load and
+                                 cal_log2n as written (9 to 15 are passed on unclamped).
+                                 DONE is cleared at the end of a + 1
+AOA_CAL_CTRL write, START clear  LOAD and LOG2N are stored, no cal_start
+completion in clock d            AOA_CAL_RES takes DONE, COHERENCE and MEAN and
+                                 IRQ_STATUS.AOA_CAL_DONE is set, from d + 1
+completion with LOAD             AOA_CAL.PHASE takes MEAN from d + 1, and a write of
+                                 AOA_CAL in clock d is lost
+completion in a cal_start clock  ignored, because the run has restarted
+STS packet (i_rx_sts.valid)      RX_AOA, RX_AOA_INFO and the two RX_STS bits load from
+                                 the next clock
+===============================  ==========================================================
+
+STATUS.AOA_CAL_BUSY shows i_aoa_cal.busy as it is. o_ant_sel is the
+ANT_SEL of the active bank, inverted while i_ant_swap is set and the
+sequencer is in RX_FRAME. It is formed from those flops without a further
+register, so a TX start or an ABORT in access clock a puts it back on the
+bank's port from clock a + 1, the clock of tx_cmd.start. The assertion
+a_tx_on_own_port checks that o_ant_sel is the bank's port whenever
+o_rf_tx_en is high, a_load_only_with_done that the AoA unit gives LOAD only
+with a completion, and a_load_wins that a LOAD sets the phase.
+
+6 Tests
 =======
 
 The testbench (dv/unit/host) drives the APB4 port and models the transmit
@@ -155,6 +211,15 @@ host_sts       STS register reset values, key word order and write-only reads,
                commit request in an advance clock, late, aborted and refused
                STS starts, a result with rx_cmd.abort, a TX start with the SFD
                or the result of a receive frame, RX_STS and reset
+host_aoa       AoA register reset values, AOA_CFG and AOA_CAL under strobes and
+               their clock on o_aoa_ctrl, START with its LOAD and LOG2N, random
+               AOA_CAL_CTRL writes against a model, STATUS.AOA_CAL_BUSY,
+               completions with and without LOAD and their IRQ bit, LOAD
+               against a write of AOA_CAL, DONE cleared by START, a completion
+               in the access clock of START and in the clock of cal_start,
+               RX_AOA, RX_AOA_INFO and RX_STS loading, AOA_MODE through the
+               commit path and a commit held by a receive frame, the port swap
+               on both ports with a TX start that aborts the frame, and reset
 =============  ==================================================================
 
 All of them passed in the simulator. The header test

@@ -45,6 +45,12 @@ module mub_host
     /* verilator lint_on UNUSEDSIGNAL */
     input  mub_rx_sts_s   i_rx_sts,
 
+    // Angle of arrival
+    output mub_aoa_ctrl_s o_aoa_ctrl,
+    input  mub_aoa_cal_s  i_aoa_cal,
+    input  logic          i_ant_swap,
+    input  mub_aoa_res_s  i_rx_aoa,
+
     // Channel estimate readout
     output mub_cir_req_s o_cir_req,
     input  mub_cir_rsp_s i_cir_rsp,
@@ -136,12 +142,15 @@ module mub_host
       .i_rx_evt   (i_rx_evt),
       .i_ts       (i_ts),
       .i_rx_sts   (i_rx_sts),
+      .i_rx_aoa   (i_rx_aoa),
+      .i_aoa_cal  (i_aoa_cal),
       .i_cir_rsp  (i_cir_rsp),
       .o_cir_req  (o_cir_req),
       .o_shadow   (shadow),
       .o_sts_shadow(sts_shadow),
       .o_live     (o_live),
       .o_sts_ctrl (o_sts_ctrl),
+      .o_aoa_ctrl (o_aoa_ctrl),
       .o_times    (times),
       .o_cmd      (cmd)
   );
@@ -279,7 +288,9 @@ module mub_host
   // ===========================================================================
   // RF control
   // ===========================================================================
-  assign o_ant_sel  = cfg.ant_sel;
+  // The AoA port swap applies only inside a receive frame, so a TX start
+  // that aborts one sends on the frame's own port
+  assign o_ant_sel  = cfg.ant_sel ^ (i_ant_swap && (state == SEQ_RX_FRAME));
   assign o_rf_tx_en = rf_tx_en;
   assign o_rf_rx_en = rf_rx_en;
 
@@ -300,6 +311,8 @@ module mub_host
   a_one_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state == SEQ_RX_FRAME) |-> !i_tx_stat.busy);
+  a_tx_on_own_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rf_tx_en |-> o_ant_sel == cfg.ant_sel);
   // A check result never meets the start of the next frame
   a_sts_result_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sts_res.valid |-> !i_acq_evt.acquired);

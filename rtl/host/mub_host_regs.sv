@@ -35,6 +35,8 @@ module mub_host_regs
     /* verilator lint_on UNUSEDSIGNAL */
     input mub_ts_s                     i_ts,
     input mub_rx_sts_s                 i_rx_sts,
+    input mub_aoa_res_s                i_rx_aoa,
+    input mub_aoa_cal_s                i_aoa_cal,
     input mub_cir_rsp_s                i_cir_rsp,
 
     output mub_cir_req_s    o_cir_req,
@@ -42,6 +44,7 @@ module mub_host_regs
     output mub_sts_bank_s   o_sts_shadow,
     output mub_live_s       o_live,
     output mub_sts_ctrl_s   o_sts_ctrl,
+    output mub_aoa_ctrl_s   o_aoa_ctrl,
     output mub_host_times_s o_times,
     output mub_host_cmd_s   o_cmd
 );
@@ -87,7 +90,8 @@ module mub_host_regs
       REG_RX_STS, REG_RX_STS_CTR, REG_TXS_INFO, REG_TXS_TIME_LO, REG_TXS_TIME_HI,
       REG_TXS_ANT_TIME_LO, REG_TXS_ANT_TIME_HI, REG_ACT_FRAME_CFG, REG_ACT_RF_CFG,
       REG_ACT_ANT_DELAY, REG_ACT_LISTEN_TIMEOUT, REG_ACT_TURNAROUND, REG_ACT_STS_TX_CTR,
-      REG_ACT_STS_RX_CTR, REG_CIR_RE, REG_CIR_IM, REG_CIR_INFO:
+      REG_ACT_STS_RX_CTR, REG_CIR_RE, REG_CIR_IM, REG_CIR_INFO, REG_RX_AOA, REG_RX_AOA_INFO,
+      REG_AOA_CAL_RES:
       addr_writable = 1'b0;
       REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERROR, REG_TIME_LOAD_LO,
       REG_TIME_LOAD_HI, REG_TX_TIME_LO, REG_TX_TIME_HI, REG_COMMIT_TIME_LO,
@@ -95,7 +99,8 @@ module mub_host_regs
       REG_ANT_DELAY, REG_LISTEN_TIMEOUT, REG_TURNAROUND, REG_DET_THRESHOLD,
       REG_FP_CTRL, REG_AGC_CTRL, REG_STS_CTRL, REG_CIR_CTRL, REG_STS_KEY0, REG_STS_KEY1,
       REG_STS_KEY2, REG_STS_KEY3, REG_STS_TX_V0, REG_STS_TX_V1, REG_STS_TX_V2, REG_STS_TX_V3,
-      REG_STS_RX_V0, REG_STS_RX_V1, REG_STS_RX_V2, REG_STS_RX_V3:
+      REG_STS_RX_V0, REG_STS_RX_V1, REG_STS_RX_V2, REG_STS_RX_V3, REG_AOA_CFG, REG_AOA_CAL,
+      REG_AOA_CAL_CTRL:
       addr_writable = 1'b1;
       default: addr_valid = 1'b0;
     endcase
@@ -159,6 +164,7 @@ module mub_host_regs
   localparam bit [31:0] N_CIR_MASK = field_mask(FRAME_CFG_N_CIR_LSB, FRAME_CFG_N_CIR_W);
   localparam bit [31:0] STS_MODE_MASK = 32'd1 << FRAME_CFG_STS_MODE_BIT;
   localparam bit [31:0] STS_SEG_MASK = field_mask(FRAME_CFG_STS_SEG_LSB, FRAME_CFG_STS_SEG_W);
+  localparam bit [31:0] AOA_MODE_MASK = 32'd1 << FRAME_CFG_AOA_MODE_BIT;
   localparam bit [31:0] RATIO_MASK = field_mask(RF_CFG_CARRIER_RATIO2_LSB, RF_CFG_CARRIER_RATIO2_W);
   localparam bit [31:0] RF_FLAGS_MASK = (32'd1 << RF_CFG_ANT_SEL_BIT)
     | (32'd1 << RF_CFG_RX_CONTINUOUS_BIT) | (32'd1 << RF_CFG_RX_REARM_BIT)
@@ -175,7 +181,7 @@ module mub_host_regs
   localparam bit [31:0] FLOOR_MASK = field_mask(STS_CTRL_FLOOR_LSB, STS_CTRL_FLOOR_W);
 
   localparam bit [31:0] FRAME_CFG_MASK = RATE_MASK | MHR_LEN_MASK | N_REP_MASK | N_CIR_MASK
-    | STS_MODE_MASK | STS_SEG_MASK;
+    | STS_MODE_MASK | STS_SEG_MASK | AOA_MODE_MASK;
   localparam bit [31:0] RF_CFG_MASK = RF_FLAGS_MASK | RATIO_MASK;
   localparam bit [31:0] TURN_MASK = field_mask(TURNAROUND_DELAY_LSB, TURNAROUND_DELAY_W);
   localparam bit [31:0] DET_MASK = field_mask(DET_THRESHOLD_LSB, DET_THRESHOLD_W);
@@ -290,6 +296,7 @@ module mub_host_regs
     o_shadow.n_cir            = frame_cfg_r[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W];
     o_shadow.sts_mode         = frame_cfg_r[FRAME_CFG_STS_MODE_BIT];
     o_shadow.sts_seg          = frame_cfg_r[FRAME_CFG_STS_SEG_LSB+:FRAME_CFG_STS_SEG_W];
+    o_shadow.aoa_mode         = frame_cfg_r[FRAME_CFG_AOA_MODE_BIT];
     o_shadow.ant_sel          = rf_cfg_r[RF_CFG_ANT_SEL_BIT];
     o_shadow.carrier_ratio2   = rf_cfg_r[RF_CFG_CARRIER_RATIO2_LSB+:RF_CFG_CARRIER_RATIO2_W];
     o_shadow.rx_continuous    = rf_cfg_r[RF_CFG_RX_CONTINUOUS_BIT];
@@ -382,6 +389,31 @@ module mub_host_regs
   end
 
   // ===========================================================================
+  // Angle-of-arrival registers
+  // ===========================================================================
+  logic        aoa_cal_done;
+  logic        rx_aoa_invalid;
+  logic        rx_aoa_clip;
+  logic [31:0] aoa_rdata;
+
+  mub_host_aoa u_aoa (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_en     (wr_en),
+      .i_addr      (addr),
+      .i_wdata     (i_pwdata),
+      .i_strb_mask (strb_mask),
+      .i_cal       (i_aoa_cal),
+      .i_rx_load   (i_rx_sts.valid),
+      .i_rx_aoa    (i_rx_aoa),
+      .o_ctrl      (o_aoa_ctrl),
+      .o_cal_done  (aoa_cal_done),
+      .o_rx_invalid(rx_aoa_invalid),
+      .o_rx_clip   (rx_aoa_clip),
+      .o_rdata     (aoa_rdata)
+  );
+
+  // ===========================================================================
   // Interrupt status and errors
   // ===========================================================================
   logic [  IRQ_BITS-1:0] irq_status_r;
@@ -411,6 +443,7 @@ module mub_host_regs
     irq_set[IRQ_COMMIT_BIT] = i_evt.commit;
     irq_set[IRQ_ABORT_BIT] = i_evt.aborted;
     irq_set[IRQ_ERROR_BIT] = |error_set;
+    irq_set[IRQ_AOA_CAL_DONE_BIT] = aoa_cal_done;
 
     irq_clear = wr_hit(addr, REG_IRQ_STATUS, wr_en) ? wdata_masked[IRQ_BITS-1:0] : '0;
     error_clear = wr_hit(addr, REG_ERROR, wr_en) ? wdata_masked[ERROR_BITS-1:0] : '0;
@@ -585,6 +618,7 @@ module mub_host_regs
         word[FRAME_CFG_N_CIR_LSB+:FRAME_CFG_N_CIR_W]     = bank.n_cir;
         word[FRAME_CFG_STS_MODE_BIT]                     = bank.sts_mode;
         word[FRAME_CFG_STS_SEG_LSB+:FRAME_CFG_STS_SEG_W] = bank.sts_seg;
+        word[FRAME_CFG_AOA_MODE_BIT]                     = bank.aoa_mode;
       end
       REG_RF_CFG: begin
         word[RF_CFG_ANT_SEL_BIT]                                 = bank.ant_sel;
@@ -613,6 +647,7 @@ module mub_host_regs
     status_word[STATUS_RF_TX_EN_BIT]                      = i_view.rf_tx_en;
     status_word[STATUS_RF_RX_EN_BIT]                      = i_view.rf_rx_en;
     status_word[STATUS_STS_READY_BIT]                     = i_view.sts_ready;
+    status_word[STATUS_AOA_CAL_BUSY_BIT]                  = i_aoa_cal.busy;
 
     txs_info_word                                         = '0;
     txs_info_word[TXS_VALID_BIT]                          = (i_view.txs_count != 4'd0);
@@ -655,6 +690,8 @@ module mub_host_regs
         rdata[RX_STS_DIFF_LSB+:RX_STS_DIFF_W]       = rx_sts_diff_r;
         rdata[RX_STS_QUALITY_LSB+:RX_STS_QUALITY_W] = rx_sts_quality_r;
         rdata[RX_STS_FAIL_BIT]                      = rx_sts_fail_r;
+        rdata[RX_STS_AOA_INVALID_BIT]               = rx_aoa_invalid;
+        rdata[RX_STS_AOA_CLIP_BIT]                  = rx_aoa_clip;
       end
       REG_RX_STS_CTR: begin
         rdata                                   = '0;
@@ -698,6 +735,8 @@ module mub_host_regs
       end
       REG_CIR_IM:             rdata = cir_im_r;
       REG_CIR_INFO:           rdata = cir_info_word;
+      REG_RX_AOA, REG_RX_AOA_INFO, REG_AOA_CFG, REG_AOA_CAL, REG_AOA_CAL_CTRL, REG_AOA_CAL_RES:
+      rdata = aoa_rdata;
       default:                rdata = 32'd0;
     endcase
   end

@@ -28,12 +28,14 @@ package mub_reg_pkg;
   localparam logic [11:0] REG_RX_TS_HI = 12'h040;
   localparam logic [11:0] REG_RX_STS = 12'h044;
   localparam logic [11:0] REG_RX_STS_CTR = 12'h048;
+  localparam logic [11:0] REG_RX_AOA = 12'h04C;
   localparam logic [11:0] REG_TXS_INFO = 12'h050;
   localparam logic [11:0] REG_TXS_TIME_LO = 12'h054;
   localparam logic [11:0] REG_TXS_TIME_HI = 12'h058;
   localparam logic [11:0] REG_TXS_ANT_TIME_LO = 12'h05C;
   localparam logic [11:0] REG_TXS_ANT_TIME_HI = 12'h060;
   localparam logic [11:0] REG_TXS_POP = 12'h064;
+  localparam logic [11:0] REG_RX_AOA_INFO = 12'h068;
   localparam logic [11:0] REG_FRAME_CFG = 12'h080;
   localparam logic [11:0] REG_RF_CFG = 12'h084;
   localparam logic [11:0] REG_ANT_DELAY = 12'h088;
@@ -54,6 +56,10 @@ package mub_reg_pkg;
   localparam logic [11:0] REG_CIR_RE = 12'h0D4;
   localparam logic [11:0] REG_CIR_IM = 12'h0D8;
   localparam logic [11:0] REG_CIR_INFO = 12'h0DC;
+  localparam logic [11:0] REG_AOA_CFG = 12'h0E0;
+  localparam logic [11:0] REG_AOA_CAL = 12'h0E4;
+  localparam logic [11:0] REG_AOA_CAL_CTRL = 12'h0E8;
+  localparam logic [11:0] REG_AOA_CAL_RES = 12'h0EC;
   localparam logic [11:0] REG_STS_KEY0 = 12'h100;
   localparam logic [11:0] REG_STS_KEY1 = 12'h104;
   localparam logic [11:0] REG_STS_KEY2 = 12'h108;
@@ -95,6 +101,7 @@ package mub_reg_pkg;
   localparam int STATUS_RF_TX_EN_BIT = 20;
   localparam int STATUS_RF_RX_EN_BIT = 21;
   localparam int STATUS_STS_READY_BIT = 22;
+  localparam int STATUS_AOA_CAL_BUSY_BIT = 23;
 
   // IRQ_STATUS and IRQ_ENABLE
   localparam int IRQ_TX_DONE_BIT = 0;
@@ -107,7 +114,8 @@ package mub_reg_pkg;
   localparam int IRQ_COMMIT_BIT = 7;
   localparam int IRQ_ABORT_BIT = 8;
   localparam int IRQ_ERROR_BIT = 9;
-  localparam int IRQ_BITS = 10;
+  localparam int IRQ_AOA_CAL_DONE_BIT = 10;
+  localparam int IRQ_BITS = 11;
 
   // ERROR
   localparam int ERROR_TXS_OVERFLOW_BIT = 0;
@@ -143,6 +151,20 @@ package mub_reg_pkg;
   localparam int RX_STS_QUALITY_LSB = 16;
   localparam int RX_STS_QUALITY_W = 8;
   localparam int RX_STS_FAIL_BIT = 24;
+  localparam int RX_STS_AOA_INVALID_BIT = 25;
+  localparam int RX_STS_AOA_CLIP_BIT = 26;
+
+  // RX_AOA
+  localparam int RX_AOA_PDOA_LSB = 0;
+  localparam int RX_AOA_PDOA_W = 16;
+  localparam int RX_AOA_ANGLE_LSB = 16;
+  localparam int RX_AOA_ANGLE_W = 16;
+
+  // RX_AOA_INFO
+  localparam int RX_AOA_INFO_MAG0_LSB = 0;
+  localparam int RX_AOA_INFO_MAG0_W = 16;
+  localparam int RX_AOA_INFO_MAG1_LSB = 16;
+  localparam int RX_AOA_INFO_MAG1_W = 16;
 
   // RX_STS_CTR
   localparam int RX_STS_CTR_LSB = 0;
@@ -172,6 +194,7 @@ package mub_reg_pkg;
   localparam int FRAME_CFG_STS_MODE_BIT = 12;
   localparam int FRAME_CFG_STS_SEG_LSB = 13;
   localparam int FRAME_CFG_STS_SEG_W = 2;
+  localparam int FRAME_CFG_AOA_MODE_BIT = 15;
   localparam int FRAME_CFG_N_REP_LSB = 16;
   localparam int FRAME_CFG_N_REP_W = 8;
   localparam int FRAME_CFG_N_CIR_LSB = 24;
@@ -245,6 +268,27 @@ package mub_reg_pkg;
   localparam int CIR_INFO_PAIRS_W = 7;
   localparam int CIR_INFO_VALID_BIT = 24;
 
+  // AOA_CFG
+  localparam int AOA_CFG_SPACING_LSB = 0;
+  localparam int AOA_CFG_SPACING_W = 16;
+
+  // AOA_CAL
+  localparam int AOA_CAL_PHASE_LSB = 0;
+  localparam int AOA_CAL_PHASE_W = 16;
+
+  // AOA_CAL_CTRL
+  localparam int AOA_CAL_CTRL_START_BIT = 0;
+  localparam int AOA_CAL_CTRL_LOAD_BIT = 1;
+  localparam int AOA_CAL_CTRL_LOG2N_LSB = 4;
+  localparam int AOA_CAL_CTRL_LOG2N_W = 4;
+
+  // AOA_CAL_RES
+  localparam int AOA_CAL_RES_MEAN_LSB = 0;
+  localparam int AOA_CAL_RES_MEAN_W = 16;
+  localparam int AOA_CAL_RES_COHERENCE_LSB = 16;
+  localparam int AOA_CAL_RES_COHERENCE_W = 8;
+  localparam int AOA_CAL_RES_DONE_BIT = 31;
+
   // ---------------------------------------------------------------------------
   // Frame setting limits
   // ---------------------------------------------------------------------------
@@ -282,6 +326,7 @@ package mub_reg_pkg;
   localparam logic [7:0] RST_STS_MIN_QUAL = 8'h20;
   localparam logic [10:0] RST_STS_TOL = 11'h020;
   localparam logic [2:0] RST_STS_FLOOR = 3'd4;
+  localparam logic [15:0] RST_AOA_SPACING = 16'h8000;
 
   localparam mub_cfg_s RST_BANK = '{
       gen: 8'd0,

@@ -19,6 +19,9 @@ module formal_apb
     input mub_acq_evt_s        acq_evt,
     input mub_rx_evt_s         rx_evt,
     input mub_ts_s             ts,
+    input mub_aoa_cal_s        aoa_cal,
+    input logic                ant_swap,
+    input mub_aoa_res_s        rx_aoa,
     input mub_cir_rsp_s        cir_rsp
 );
 
@@ -74,6 +77,9 @@ module formal_apb
       .i_acq_evt (acq_evt),
       .i_rx_evt  (rx_evt),
       .i_ts      (ts),
+      .i_aoa_cal (aoa_cal),
+      .i_ant_swap(ant_swap),
+      .i_rx_aoa  (rx_aoa),
       .o_cir_req (cir_req),
       .i_cir_rsp (cir_rsp),
       .o_ant_sel (ant_sel),

@@ -22,6 +22,8 @@ module formal_host_cir
     input mub_acq_evt_s                acq_evt,
     input mub_rx_evt_s                 rx_evt,
     input mub_ts_s                     ts,
+    input mub_aoa_res_s                rx_aoa,
+    input mub_aoa_cal_s                aoa_cal,
     input mub_cir_rsp_s                cir_rsp
 );
 
@@ -75,6 +77,8 @@ module formal_host_cir
       .i_acq_evt  (acq_evt),
       .i_rx_evt   (rx_evt),
       .i_ts       (ts),
+      .i_rx_aoa   (rx_aoa),
+      .i_aoa_cal  (aoa_cal),
       .i_cir_rsp  (cir_rsp),
       .o_cir_req  (cir_req),
       .o_shadow   (shadow),

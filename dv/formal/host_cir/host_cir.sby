@@ -11,7 +11,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang ../../rtl/mub_pkg.sv ../../rtl/mub_reg_pkg.sv ../../rtl/mub_host_regs.sv formal_host_cir.sv --top formal_host_cir
+read_slang ../../rtl/mub_pkg.sv ../../rtl/mub_reg_pkg.sv ../../rtl/mub_host_aoa.sv ../../rtl/mub_host_regs.sv formal_host_cir.sv --top formal_host_cir
 prep -top formal_host_cir
 
 [files]

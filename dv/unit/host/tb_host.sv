@@ -46,6 +46,10 @@ module tb_host;
   mub_sts_ctrl_s             sts_ctrl;
   mub_sts_res_s              sts_res = '0;
   mub_rx_sts_s               rx_sts = '0;
+  mub_aoa_ctrl_s             aoa_ctrl;
+  mub_aoa_cal_s              aoa_cal = '0;
+  logic                      ant_swap = 1'b0;
+  mub_aoa_res_s              rx_aoa = '0;
   logic                      ant_sel;
   logic                      rf_tx_en;
   logic                      rf_rx_en;
@@ -80,6 +84,10 @@ module tb_host;
       .o_sts_ctrl(sts_ctrl),
       .i_sts_res (sts_res),
       .i_rx_sts  (rx_sts),
+      .o_aoa_ctrl(aoa_ctrl),
+      .i_aoa_cal (aoa_cal),
+      .i_ant_swap(ant_swap),
+      .i_rx_aoa  (rx_aoa),
       .o_cir_req (cir_req),
       .i_cir_rsp (cir_rsp),
       .o_ant_sel (ant_sel),
@@ -189,6 +197,36 @@ module tb_host;
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
+  endtask
+
+  // A write in access clock a and a read in a + 2
+  task automatic wr_rd_pair(input logic [11:0] waddr, input logic [31:0] wdata,
+                            input logic [11:0] raddr, output logic [31:0] rdata, output int a);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = waddr;
+    pwdata  = wdata;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, "write of a write and read pair");
+    a = cyc;
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = raddr;
+    pstrb   = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr && cyc == a + 2, "read of a write and read pair");
+    rdata = prdata;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   // Write returning its access clock
@@ -495,6 +533,7 @@ module tb_host;
     b.turnaround_delay = 24'($urandom_range(0, 50));
     b.sts_mode         = 1'b0;
     b.sts_seg          = 2'($urandom_range(0, 2));
+    b.aoa_mode         = 1'($urandom);
     return b;
   endfunction
 
@@ -513,7 +552,7 @@ module tb_host;
       && c.carrier_ratio2 == b.carrier_ratio2 && c.rx_continuous == b.rx_continuous
       && c.rx_rearm == b.rx_rearm && c.turnaround_en == b.turnaround_en
       && c.turnaround_delay == b.turnaround_delay && c.sts_mode == b.sts_mode
-      && c.sts_seg == b.sts_seg;
+      && c.sts_seg == b.sts_seg && c.aoa_mode == b.aoa_mode;
   endfunction
 
   // Boundary commit while idle, checked on o_cfg two clocks after the access
@@ -623,7 +662,7 @@ module tb_host;
   endtask
 
   task automatic clear_status();
-    wr(A_IRQ_STATUS, 32'h3FF);
+    wr(A_IRQ_STATUS, 32'h7FF);
     wr(A_ERROR, 32'h3F);
   endtask
 
@@ -765,14 +804,14 @@ module tb_host;
 
     // Unmapped addresses
     unmapped = '{
-        12'h04C,
-        12'h068,
+        12'h06C,
         12'h07C,
         12'h094,
         12'h09C,
         12'h0BC,
-        12'h0E0,
+        12'h0F0,
         12'h0FC,
+        12'h0F4,
         12'h130,
         12'h13C,
         12'h140,
@@ -2258,7 +2297,7 @@ module tb_host;
     limit_case(A_FRAME_CFG, frame_fields(3, 0, 28, 20), 4'hF, 1'b1, "N_rep 28 with N_cir 20");
     limit_case(A_FRAME_CFG, frame_fields(3, 0, 27, 20), 4'hF, 1'b0, "N_rep 27 with N_cir 20");
     limit_case(A_FRAME_CFG, frame_fields(3, 0, 17, 10), 4'hF, 1'b0, "N_rep 17 with N_cir 10");
-    limit_case(A_FRAME_CFG, 32'h8000_8E08 | frame_fields(3, 0, 16, 8), 4'hF, 1'b1,
+    limit_case(A_FRAME_CFG, 32'h8000_0E08 | frame_fields(3, 0, 16, 8), 4'hF, 1'b1,
                "reset fields with the unused bits set");
     limit_case(A_FRAME_CFG, frame_fields(3, 0, 16, 8) | 32'h0000_5000, 4'hF, 1'b1,
                "STS mode with STS_SEG 2");
@@ -2327,7 +2366,7 @@ module tb_host;
             $urandom_range(0, 18),
             $urandom_range(0, 3) == 0 ? $urandom_range(0, 255) : $urandom_range(14, 130),
             $urandom_range(0, 3) == 0 ? $urandom_range(0, 127) : $urandom_range(0, 66)
-        ) | ($urandom & ~r.mask) | (32'($urandom_range(0, 7)) << 12);
+        ) | ($urandom & ~r.mask) | (32'($urandom_range(0, 15)) << 12);
       end else begin
         value = (32'($urandom) & ~ratio_field(31)) | ratio_field($urandom_range(4, 18));
       end
@@ -2343,7 +2382,7 @@ module tb_host;
         cfg.rate == frame_model[2:0] && cfg.mhr_len == frame_model[8:4]
           && cfg.n_rep == frame_model[23:16] && cfg.n_cir == frame_model[30:24]
           && cfg.sts_mode == frame_model[12] && cfg.sts_seg == frame_model[14:13]
-          && cfg.ant_sel == rf_model[0] && cfg.carrier_ratio2 == rf_model[12:8]
+          && cfg.aoa_mode == frame_model[FRAME_AOA_MODE] && cfg.ant_sel == rf_model[0] && cfg.carrier_ratio2 == rf_model[12:8]
           && cfg.rx_continuous == rf_model[16] && cfg.rx_rearm == rf_model[17]
           && cfg.turnaround_en == rf_model[18],
         "committed bank equals the last accepted shadow words");
@@ -3200,6 +3239,385 @@ module tb_host;
   endtask
 
   // ===========================================================================
+  // Test: angle-of-arrival registers
+  // ===========================================================================
+  int         cal_start_clocks[$];
+  logic [4:0] cal_start_fields[$];
+
+  always @(posedge clk) begin
+    if (aoa_ctrl.cal_start) begin
+      cal_start_clocks.push_back(cyc);
+      cal_start_fields.push_back({aoa_ctrl.cal_load, aoa_ctrl.cal_log2n});
+    end
+  end
+
+  // Completion of a calibration run in clock k
+  task automatic cal_done_at(input int k, input logic [15:0] mean, input logic [7:0] coherence,
+                             input bit load);
+    to_clock(k);
+    aoa_cal.done      = 1'b1;
+    aoa_cal.load      = load;
+    aoa_cal.mean      = mean;
+    aoa_cal.coherence = coherence;
+    @(negedge clk);
+    aoa_cal.done      = 1'b0;
+    aoa_cal.load      = 1'b0;
+    aoa_cal.mean      = 16'($urandom);
+    aoa_cal.coherence = 8'($urandom);
+  endtask
+
+  // AoA fields of an STS packet, given to the host in clock k
+  task automatic rx_aoa_at(input int k, input mub_aoa_res_s fields);
+    to_clock(k);
+    rx_sts.valid = 1'b1;
+    rx_aoa       = fields;
+    @(negedge clk);
+    rx_sts.valid = 1'b0;
+    rx_aoa       = mub_aoa_res_s'({$urandom, $urandom, $urandom});
+  endtask
+
+  function automatic mub_aoa_res_s random_aoa();
+    mub_aoa_res_s f;
+    f         = mub_aoa_res_s'({$urandom, $urandom, $urandom});
+    f.frame   = 1'b1;
+    f.invalid = 1'b0;
+    return f;
+  endfunction
+
+  function automatic logic [31:0] res_word(input bit done, input logic [7:0] coherence,
+                                           input logic [15:0] mean);
+    return {done, 7'd0, coherence, mean};
+  endfunction
+
+  // Called in the clock after an access clock, so the monitor has seen that clock's successor
+  task automatic expect_starts(input int count, input int clock, input logic [4:0] fields,
+                               input string what);
+    wait_clocks(1);
+    check(cal_start_clocks.size() == count, $sformatf(
+          "%s: %0d cal_start pulses, expected %0d", what, cal_start_clocks.size(), count));
+    if (clock >= 0 && cal_start_clocks.size() == count) begin
+      check(cal_start_clocks[count-1] == clock, $sformatf(
+            "%s: cal_start in clock %0d, expected %0d", what, cal_start_clocks[count-1], clock));
+      check(cal_start_fields[count-1] == fields, $sformatf(
+            "%s: LOAD and LOG2N %02h with START, expected %02h", what, cal_start_fields[count-1],
+            fields));
+    end
+  endtask
+
+  task automatic test_aoa();
+    tb_bank_t         bank;
+    mub_aoa_res_s     fields;
+    mub_aoa_res_s     kept;
+    logic      [31:0] data;
+    logic      [31:0] value;
+    logic      [31:0] ctrl_model;
+    logic      [ 3:0] strb;
+    logic      [15:0] phase;
+    bit               start_expected;
+    bit               err;
+    int               a;
+    int               b;
+    int               starts;
+
+    $display("test_aoa");
+    clear_status();
+    cal_start_clocks.delete();
+    cal_start_fields.delete();
+
+    // Reset values and the control outputs
+    rd_check(A_AOA_CFG, 32'h0000_8000, "AOA_CFG reset");
+    rd_check(A_AOA_CAL, 32'h0, "AOA_CAL reset");
+    rd_check(A_AOA_CAL_CTRL, 32'h0, "AOA_CAL_CTRL reset");
+    rd_check(A_AOA_CAL_RES, 32'h0, "AOA_CAL_RES reset");
+    rd_check(A_RX_AOA, 32'h0, "RX_AOA reset");
+    rd_check(A_RX_AOA_INFO, 32'h0, "RX_AOA_INFO reset");
+    rd_check(A_RX_STS, 32'h0, "RX_STS reset");
+    check(aoa_ctrl.spacing == 16'h8000 && aoa_ctrl.cal_phase == '0 && !aoa_ctrl.cal_start
+            && !aoa_ctrl.cal_load && aoa_ctrl.cal_log2n == '0, "o_aoa_ctrl after reset");
+    check(!cfg.aoa_mode, "AOA_MODE of the active bank after reset");
+
+    // Live settings reach o_aoa_ctrl in the clock after the access clock
+    fork
+      wr_at(A_AOA_CFG, 32'hABCD_1234, a);
+      begin
+        to_clock(cyc + 2);
+        check(aoa_ctrl.spacing == 16'h8000, "SPACING in the access clock of its write");
+      end
+    join
+    check(cyc == a + 1 && aoa_ctrl.spacing == 16'h1234, "SPACING in the clock after the write");
+    rd_check(A_AOA_CFG, 32'h0000_1234, "AOA_CFG keeps bits 15:0 only");
+    wr(A_AOA_CFG, 32'h0000_5678, 4'b0010);
+    rd_check(A_AOA_CFG, 32'h0000_5634, "AOA_CFG under strobe 0010");
+    fork
+      wr_at(A_AOA_CAL, 32'h0000_F00D, a);
+      begin
+        to_clock(cyc + 2);
+        check(aoa_ctrl.cal_phase == '0, "PHASE in the access clock of its write");
+      end
+    join
+    check(cyc == a + 1 && aoa_ctrl.cal_phase == 16'hF00D, "PHASE in the clock after the write");
+
+    // START gives one cal_start with the LOAD and LOG2N of its own write
+    wr_at(A_AOA_CAL_CTRL, 32'h0000_0053, a);
+    expect_starts(1, a + 1, {1'b1, 4'd5}, "START with LOAD and LOG2N 5");
+    rd_check(A_AOA_CAL_CTRL, 32'h0000_0052, "AOA_CAL_CTRL reads START as zero");
+    check(aoa_ctrl.cal_load && aoa_ctrl.cal_log2n == 4'd5 && !aoa_ctrl.cal_start,
+          "stored LOAD and LOG2N between starts");
+    wr_at(A_AOA_CAL_CTRL, 32'h0000_0030, a);
+    expect_starts(1, -1, '0, "write with START clear");
+    rd_check(A_AOA_CAL_CTRL, 32'h0000_0030, "AOA_CAL_CTRL after a write with START clear");
+    wr(A_AOA_CAL_CTRL, 32'h0000_0073, 4'b1110);
+    expect_starts(1, -1, '0, "START not strobed");
+    rd_check(A_AOA_CAL_CTRL, 32'h0000_0030, "AOA_CAL_CTRL under strobe 1110");
+    wr_at(A_AOA_CAL_CTRL, 32'hFFFF_FFF1, a);
+    expect_starts(2, a + 1, {1'b0, 4'd15}, "START with LOG2N 15, passed as written");
+    rd_check(A_AOA_CAL_CTRL, 32'h0000_00F0, "AOA_CAL_CTRL keeps LOAD and LOG2N only");
+
+    // Random writes against a model of the stored bits and the starts
+    ctrl_model = 32'h0000_00F0;
+    starts = 2;
+    for (int i = 0; i < 40; i++) begin
+      value = $urandom;
+      strb  = 4'($urandom_range(0, 15));
+      apb(1'b1, A_AOA_CAL_CTRL, value, strb, data, err, a);
+      check(!err, "random AOA_CAL_CTRL write refused");
+      ctrl_model = strobed(ctrl_model, value, strb) & 32'h0000_00F2;
+      start_expected = strb[0] && value[0];
+      if (start_expected) starts++;
+      expect_starts(starts, start_expected ? a + 1 : -1, {ctrl_model[1], ctrl_model[7:4]}, $sformatf(
+                    "random AOA_CAL_CTRL write %0d", i));
+      rd_check(A_AOA_CAL_CTRL, ctrl_model, $sformatf("AOA_CAL_CTRL after random write %0d", i));
+    end
+
+    // STATUS.AOA_CAL_BUSY follows the calibration state
+    rd_check(A_STATUS, 32'h0, "STATUS while no run is busy");
+    @(negedge clk);
+    aoa_cal.busy = 1'b1;
+    rd_check(A_STATUS, 32'd1 << S_AOA_CAL_BUSY, "STATUS.AOA_CAL_BUSY");
+    @(negedge clk);
+    aoa_cal.busy = 1'b0;
+    rd_check(A_STATUS, 32'h0, "STATUS after the run");
+
+    // A completion without LOAD sets DONE and the interrupt, seen from the next clock
+    wr(A_AOA_CAL, 32'h0000_1111);
+    fork
+      rd_at(A_AOA_CAL_RES, data, a);
+      cal_done_at(cyc + 2, 16'hBEEF, 8'h7A, 1'b0);
+    join
+    check(data == 32'h0, "AOA_CAL_RES in the clock of the completion");
+    rd_check(A_AOA_CAL_RES, res_word(1'b1, 8'h7A, 16'hBEEF), "AOA_CAL_RES after a completion");
+    rd_check(A_AOA_CAL, 32'h0000_1111, "AOA_CAL after a completion without LOAD");
+    rd_check(A_IRQ_STATUS, 32'd1 << I_AOA_CAL_DONE, "IRQ_STATUS.AOA_CAL_DONE");
+    check(!irq, "o_irq with AOA_CAL_DONE not enabled");
+    wr(A_IRQ_ENABLE, 32'd1 << I_AOA_CAL_DONE);
+    check(irq, "o_irq with AOA_CAL_DONE enabled");
+    wr(A_IRQ_STATUS, 32'd1 << I_AOA_CAL_DONE);
+    check(!irq, "o_irq after clearing AOA_CAL_DONE");
+    rd_check(A_AOA_CAL_RES, res_word(1'b1, 8'h7A, 16'hBEEF), "AOA_CAL_RES after the IRQ clear");
+
+    // A completion with LOAD also loads the phase, seen from the next clock
+    fork
+      wr_at(A_AOA_CAL_CTRL, 32'h0000_0033, a);
+      cal_done_at(cyc + 4, 16'h9ABC, 8'hFF, 1'b1);
+    join
+    rd_check(A_AOA_CAL, 32'h0000_9ABC, "AOA_CAL loaded with MEAN");
+    check(aoa_ctrl.cal_phase == 16'h9ABC, "o_aoa_ctrl.cal_phase after the load");
+    rd_check(A_AOA_CAL_RES, res_word(1'b1, 8'hFF, 16'h9ABC), "AOA_CAL_RES after the loading run");
+    bit_check(A_IRQ_STATUS, I_AOA_CAL_DONE, 1'b1, "AOA_CAL_DONE of the loading run");
+    check(irq, "o_irq for the loading run");
+    wr(A_IRQ_STATUS, 32'd1 << I_AOA_CAL_DONE);
+
+    // START clears DONE from a + 2 and keeps MEAN and COHERENCE
+    wr_rd_pair(A_AOA_CAL_CTRL, 32'h0000_0001, A_AOA_CAL_RES, data, a);
+    check(data == res_word(1'b0, 8'hFF, 16'h9ABC), $sformatf(
+          "AOA_CAL_RES two clocks after START: 0x%08h", data));
+
+    // A software write of AOA_CAL in the clock of a LOAD loses
+    fork
+      wr_at(A_AOA_CAL, 32'h0000_5555, a);
+      cal_done_at(cyc + 2, 16'h7777, 8'h10, 1'b1);
+    join
+    rd_check(A_AOA_CAL, 32'h0000_7777, "LOAD against a write of AOA_CAL in one clock");
+    check(aoa_ctrl.cal_phase == 16'h7777, "o_aoa_ctrl.cal_phase after LOAD against a write");
+
+    // Without LOAD the software write of that clock is kept
+    fork
+      wr_at(A_AOA_CAL, 32'h0000_4444, a);
+      cal_done_at(cyc + 2, 16'h3333, 8'h20, 1'b0);
+    join
+    rd_check(A_AOA_CAL, 32'h0000_4444, "write of AOA_CAL with a completion without LOAD");
+    rd_check(A_AOA_CAL_RES, res_word(1'b1, 8'h20, 16'h3333), "AOA_CAL_RES of that completion");
+    wr(A_IRQ_STATUS, 32'd1 << I_AOA_CAL_DONE);
+
+    // A completion in the access clock of a START takes effect, and DONE is cleared again
+    starts = cal_start_clocks.size();
+    fork
+      wr_at(A_AOA_CAL_CTRL, 32'h0000_0083, a);
+      cal_done_at(cyc + 2, 16'h2222, 8'h30, 1'b1);
+    join
+    expect_starts(starts + 1, a + 1, {1'b1, 4'd8}, "START in the clock of a completion");
+    rd_check(A_AOA_CAL_RES, res_word(1'b0, 8'h30, 16'h2222),
+             "AOA_CAL_RES after a completion in the access clock of START");
+    rd_check(A_AOA_CAL, 32'h0000_2222, "LOAD of a completion in the access clock of START");
+    bit_check(A_IRQ_STATUS, I_AOA_CAL_DONE, 1'b1, "AOA_CAL_DONE kept after the START");
+    check(irq, "o_irq after a completion in the access clock of START");
+    wr(A_IRQ_STATUS, 32'd1 << I_AOA_CAL_DONE);
+
+    // A completion in the clock of cal_start is dropped
+    starts = cal_start_clocks.size();
+    fork
+      wr_at(A_AOA_CAL_CTRL, 32'h0000_0083, a);
+      cal_done_at(cyc + 3, 16'h1111, 8'h40, 1'b1);
+    join
+    expect_starts(starts + 1, a + 1, {1'b1, 4'd8}, "START before a completion");
+    rd_check(A_AOA_CAL_RES, res_word(1'b0, 8'h30, 16'h2222),
+             "AOA_CAL_RES after a completion in the clock of cal_start");
+    rd_check(A_AOA_CAL, 32'h0000_2222, "no LOAD in the clock of cal_start");
+    bit_check(A_IRQ_STATUS, I_AOA_CAL_DONE, 1'b0, "no AOA_CAL_DONE in the clock of cal_start");
+    check(!irq, "o_irq after a completion in the clock of cal_start");
+
+    // RX_AOA, RX_AOA_INFO and the RX_STS bits follow each STS packet from the next clock
+    fields = random_aoa();
+    fields.clip = 1'b1;
+    fork
+      rd_at(A_RX_AOA, data, a);
+      rx_aoa_at(cyc + 2, fields);
+    join
+    check(data == 32'h0, "RX_AOA in the clock of the packet");
+    rd_check(A_RX_AOA, {fields.angle, fields.pdoa}, "RX_AOA after a packet");
+    rd_check(A_RX_AOA_INFO, {fields.mag1, fields.mag0}, "RX_AOA_INFO after a packet");
+    rd_check(A_RX_STS, 32'd1 << RX_STS_AOA_CLIP, "RX_STS with AOA_CLIP");
+    kept = fields;
+    @(negedge clk);
+    rx_aoa = random_aoa();
+    wait_clocks(3);
+    rd_check(A_RX_AOA, {kept.angle, kept.pdoa}, "RX_AOA holds without a packet");
+    rd_check(A_RX_AOA_INFO, {kept.mag1, kept.mag0}, "RX_AOA_INFO holds without a packet");
+    fields = '0;
+    fields.frame = 1'b1;
+    fields.invalid = 1'b1;
+    rx_aoa_at(cyc + 1, fields);
+    rd_check(A_RX_AOA, 32'h0, "RX_AOA of an invalid AoA packet");
+    rd_check(A_RX_AOA_INFO, 32'h0, "RX_AOA_INFO of an invalid AoA packet");
+    rd_check(A_RX_STS, 32'd1 << RX_STS_AOA_INVALID, "RX_STS with AOA_INVALID");
+    fields = random_aoa();
+    fields.clip = 1'b0;
+    rx_aoa_at(cyc + 1, fields);
+    rd_check(A_RX_AOA, {fields.angle, fields.pdoa}, "RX_AOA after a second packet");
+    rd_check(A_RX_STS, 32'h0, "RX_STS of a valid AoA packet without clipping");
+    rx_aoa_at(cyc + 1, '0);
+    rd_check(A_RX_AOA, 32'h0, "RX_AOA of an STS packet of no AoA frame");
+    rd_check(A_RX_AOA_INFO, 32'h0, "RX_AOA_INFO of an STS packet of no AoA frame");
+
+    // AOA_MODE through the shadow, pending and active banks
+    bank = reset_bank();
+    bank.aoa_mode = 1'b1;
+    wr(A_FRAME_CFG, frame_word(bank));
+    rd_check(A_FRAME_CFG, frame_word(bank), "FRAME_CFG with AOA_MODE");
+    rd_check(A_ACT_BASE, frame_word(reset_bank()), "ACT_FRAME_CFG before the commit");
+    check(!cfg.aoa_mode, "o_cfg.aoa_mode before the commit");
+    wr_at(A_CMD, C_COMMIT, a);
+    check(!cfg.aoa_mode, "o_cfg.aoa_mode in the clock after the commit request");
+    to_clock(a + 2);
+    check(cfg.aoa_mode && cfg_matches(bank, cfg), "o_cfg.aoa_mode from a + 2");
+    rd_check(A_ACT_BASE, frame_word(bank), "ACT_FRAME_CFG with AOA_MODE");
+    bank_model = bank;
+
+    // A commit requested in a receive frame waits for its end
+    wr_at(A_CMD, C_RX_START, a);
+    pulse(EV_ACQUIRED);
+    wait_clocks(2);
+    expect_state(ST_RX_FRAME, "receive frame for the AoA commit");
+    bank.aoa_mode = 1'b0;
+    wr(A_FRAME_CFG, frame_word(bank));
+    wr(A_CMD, C_COMMIT);
+    wait_clocks(5);
+    check(cfg.aoa_mode, "AOA_MODE kept during the frame");
+    rd_check(A_ACT_BASE, frame_word(bank_model), "ACT_FRAME_CFG during the frame");
+    b = cyc + 1;
+    pulse_at(EV_RELEASED, b);
+    to_clock(b + 2);
+    check(!cfg.aoa_mode, "AOA_MODE cleared by the commit after the frame");
+    bank_model = bank;
+    expect_state(ST_IDLE, "after the AoA commit");
+    clear_status();
+
+    // o_ant_sel swaps only in RX_FRAME, on either frame port
+    for (int port = 0; port < 2; port++) begin
+      bank = reset_bank();
+      bank.ant_sel = port[0];
+      commit_now(bank);
+      @(negedge clk);
+      ant_swap = 1'b1;
+      #0.1;
+      check(ant_sel == port[0], "swap request while idle");
+      wr_at(A_CMD, C_RX_START, a);
+      check(ant_sel == port[0], "swap request while listening");
+      b = cyc + 1;
+      pulse_at(EV_ACQUIRED, b);
+      check(cyc == b + 1 && ant_sel == !port[0], "swap in the first clock of the receive frame");
+      ant_swap = 1'b0;
+      #0.1;
+      check(ant_sel == port[0], "frame port without the swap request");
+      ant_swap = 1'b1;
+      #0.1;
+      check(ant_sel == !port[0], "swap request in the receive frame");
+
+      // A TX start that aborts the frame sends on the frame's port
+      tx_packets = 1;
+      clear_logs();
+      fork
+        wr_at(A_CMD, C_TX_START, a);
+        begin
+          to_clock(cyc + 2);
+          #0.1;
+          check(ant_sel == !port[0], "swap in the access clock of the TX start");
+          to_clock(cyc + 1);
+          #0.1;
+          check(tx_cmd.start && rf_tx_en && ant_sel == port[0],
+                "frame port in the clock of tx_cmd.start");
+        end
+      join
+      for (int k = 0; k < 12; k++) begin
+        @(negedge clk);
+        check(ant_sel == port[0], "frame port while sending");
+      end
+      check(start_clocks.size() == 1 && start_clocks[0] == a + 1, $sformatf(
+            "TX start during the AoA frame: %0d starts, first in clock %0d, access clock %0d",
+            start_clocks.size(), start_clocks.size() ? start_clocks[0] : -1, a));
+      check(rx_abort_clocks.size() == 1 && rx_abort_clocks[0] == a + 1,
+            "receive frame aborted by the TX start");
+      ant_swap = 1'b0;
+      to_clock(a + tx_frame_clocks + 4);
+      pop_txs();
+      expect_state(ST_IDLE, "after the TX start");
+    end
+    bank = reset_bank();
+    commit_now(bank);
+    clear_status();
+
+    // Reset returns every AoA register to its reset value
+    wr(A_AOA_CFG, 32'h0000_0101);
+    wr(A_AOA_CAL, 32'h0000_0202);
+    wr(A_AOA_CAL_CTRL, 32'h0000_0042);
+    cal_done_at(cyc + 1, 16'h0303, 8'h04, 1'b0);
+    rx_aoa_at(cyc + 1, random_aoa());
+    bank.aoa_mode = 1'b1;
+    commit_now(bank);
+    reset_dut();
+    rd_check(A_AOA_CFG, 32'h0000_8000, "AOA_CFG after a reset");
+    rd_check(A_AOA_CAL, 32'h0, "AOA_CAL after a reset");
+    rd_check(A_AOA_CAL_CTRL, 32'h0, "AOA_CAL_CTRL after a reset");
+    rd_check(A_AOA_CAL_RES, 32'h0, "AOA_CAL_RES after a reset");
+    rd_check(A_RX_AOA, 32'h0, "RX_AOA after a reset");
+    rd_check(A_RX_AOA_INFO, 32'h0, "RX_AOA_INFO after a reset");
+    rd_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after a reset");
+    rd_check(A_ACT_BASE, frame_word(reset_bank()), "ACT_FRAME_CFG after a reset");
+    check(aoa_ctrl.spacing == 16'h8000 && aoa_ctrl.cal_phase == '0 && !aoa_ctrl.cal_load
+            && aoa_ctrl.cal_log2n == '0 && !cfg.aoa_mode, "AoA outputs after a reset");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -3243,6 +3661,10 @@ module tb_host;
     if (test_name == "sts" || test_name == "all") begin
       reset_dut();
       test_sts();
+    end
+    if (test_name == "aoa" || test_name == "all") begin
+      reset_dut();
+      test_aoa();
     end
     if (test_name == "random" || test_name == "all") begin
       reset_dut();

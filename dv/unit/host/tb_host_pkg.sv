@@ -26,12 +26,14 @@ package tb_host_pkg;
   localparam logic [11:0] A_RX_TS_HI = 12'h040;
   localparam logic [11:0] A_RX_STS = 12'h044;
   localparam logic [11:0] A_RX_STS_CTR = 12'h048;
+  localparam logic [11:0] A_RX_AOA = 12'h04C;
   localparam logic [11:0] A_TXS_INFO = 12'h050;
   localparam logic [11:0] A_TXS_TIME_LO = 12'h054;
   localparam logic [11:0] A_TXS_TIME_HI = 12'h058;
   localparam logic [11:0] A_TXS_ANT_TIME_LO = 12'h05C;
   localparam logic [11:0] A_TXS_ANT_TIME_HI = 12'h060;
   localparam logic [11:0] A_TXS_POP = 12'h064;
+  localparam logic [11:0] A_RX_AOA_INFO = 12'h068;
   localparam logic [11:0] A_FRAME_CFG = 12'h080;
   localparam logic [11:0] A_RF_CFG = 12'h084;
   localparam logic [11:0] A_ANT_DELAY = 12'h088;
@@ -48,6 +50,10 @@ package tb_host_pkg;
   localparam logic [11:0] A_CIR_RE = 12'h0D4;
   localparam logic [11:0] A_CIR_IM = 12'h0D8;
   localparam logic [11:0] A_CIR_INFO = 12'h0DC;
+  localparam logic [11:0] A_AOA_CFG = 12'h0E0;
+  localparam logic [11:0] A_AOA_CAL = 12'h0E4;
+  localparam logic [11:0] A_AOA_CAL_CTRL = 12'h0E8;
+  localparam logic [11:0] A_AOA_CAL_RES = 12'h0EC;
   localparam logic [11:0] A_STS_KEY0 = 12'h100;
   localparam logic [11:0] A_STS_TX_V0 = 12'h110;
   localparam logic [11:0] A_STS_RX_V0 = 12'h120;
@@ -82,6 +88,7 @@ package tb_host_pkg;
   localparam int I_COMMIT = 7;
   localparam int I_ABORT = 8;
   localparam int I_ERROR = 9;
+  localparam int I_AOA_CAL_DONE = 10;
 
   localparam int E_TXS_OVERFLOW = 0;
   localparam int E_CMD_IGNORED = 1;
@@ -91,6 +98,11 @@ package tb_host_pkg;
   localparam int E_STS_LIMIT = 5;
 
   localparam int S_STS_READY = 22;
+  localparam int S_AOA_CAL_BUSY = 23;
+
+  localparam int RX_STS_AOA_INVALID = 25;
+  localparam int RX_STS_AOA_CLIP = 26;
+  localparam int FRAME_AOA_MODE = 15;
 
   localparam int R_SENT = 0;
   localparam int R_LATE = 1;
@@ -109,11 +121,11 @@ package tb_host_pkg;
     bit          read_only;
   } reg_desc_t;
 
-  localparam int PLAIN_REGS = 24;
+  localparam int PLAIN_REGS = 26;
 
   function automatic reg_desc_t plain_reg(input int index);
     reg_desc_t table_[PLAIN_REGS];
-    table_[0]  = '{"FRAME_CFG", A_FRAME_CFG, 32'h7FFF_71F7, 32'h0810_0003, 1'b0};
+    table_[0]  = '{"FRAME_CFG", A_FRAME_CFG, 32'h7FFF_F1F7, 32'h0810_0003, 1'b0};
     table_[1]  = '{"RF_CFG", A_RF_CFG, 32'h0007_1F01, 32'h0000_0D00, 1'b0};
     table_[2]  = '{"ANT_DELAY", A_ANT_DELAY, 32'hFFFF_FFFF, 32'h0, 1'b0};
     table_[3]  = '{"LISTEN_TIMEOUT", A_LISTEN_TIMEOUT, 32'hFFFF_FFFF, 32'h0, 1'b0};
@@ -127,7 +139,7 @@ package tb_host_pkg;
     table_[11] = '{"TX_TIME_HI", A_TX_TIME_HI, 32'h0000_00FF, 32'h0, 1'b0};
     table_[12] = '{"COMMIT_TIME_LO", A_COMMIT_TIME_LO, 32'hFFFF_FFFF, 32'h0, 1'b0};
     table_[13] = '{"COMMIT_TIME_HI", A_COMMIT_TIME_HI, 32'h0000_00FF, 32'h0, 1'b0};
-    table_[14] = '{"IRQ_ENABLE", A_IRQ_ENABLE, 32'h0000_03FF, 32'h0, 1'b0};
+    table_[14] = '{"IRQ_ENABLE", A_IRQ_ENABLE, 32'h0000_07FF, 32'h0, 1'b0};
     table_[15] = '{"STS_CTRL", A_STS_CTRL, 32'h77FF_FFFF, 32'h4020_2080, 1'b0};
     for (int i = 0; i < 4; i++) begin
       table_[16+i] = '{$sformatf("STS_TX_V%0d", i), A_STS_TX_V0 + 12'(4 * i), 32'hFFFF_FFFF, 32'h0,
@@ -135,10 +147,12 @@ package tb_host_pkg;
       table_[20+i] = '{$sformatf("STS_RX_V%0d", i), A_STS_RX_V0 + 12'(4 * i), 32'hFFFF_FFFF, 32'h0,
                        1'b0};
     end
+    table_[24] = '{"AOA_CFG", A_AOA_CFG, 32'h0000_FFFF, 32'h0000_8000, 1'b0};
+    table_[25] = '{"AOA_CAL", A_AOA_CAL, 32'h0000_FFFF, 32'h0, 1'b0};
     return table_[index];
   endfunction
 
-  localparam int RO_REGS = 20;
+  localparam int RO_REGS = 23;
 
   function automatic logic [11:0] ro_addr(input int index);
     logic [11:0] table_[RO_REGS];
@@ -162,7 +176,10 @@ package tb_host_pkg;
         A_RX_STS,
         A_RX_STS_CTR,
         A_ACT_STS_TX_CTR,
-        A_ACT_STS_RX_CTR
+        A_ACT_STS_RX_CTR,
+        A_RX_AOA,
+        A_RX_AOA_INFO,
+        A_AOA_CAL_RES
     };
     return table_[index];
   endfunction
@@ -186,6 +203,7 @@ package tb_host_pkg;
     logic [23:0] turnaround_delay;
     logic        sts_mode;
     logic [1:0]  sts_seg;
+    logic        aoa_mode;
   } tb_bank_t;
 
   function automatic tb_bank_t reset_bank();
@@ -200,7 +218,7 @@ package tb_host_pkg;
 
   function automatic logic [31:0] frame_word(input tb_bank_t b);
     return 32'(b.rate) | (32'(b.mhr_len) << 4) | (32'(b.sts_mode) << 12) | (32'(b.sts_seg) << 13)
-      | (32'(b.n_rep) << 16) | (32'(b.n_cir) << 24);
+      | (32'(b.aoa_mode) << FRAME_AOA_MODE) | (32'(b.n_rep) << 16) | (32'(b.n_cir) << 24);
   endfunction
 
   function automatic logic [31:0] rf_word(input tb_bank_t b);

@@ -73,7 +73,7 @@ def header_defines():
 
 def test_package_parsed():
     expected = package_expectations()
-    assert sum(name.startswith("MUB_REG_") for name in expected) == 57
+    assert sum(name.startswith("MUB_REG_") for name in expected) == 63
     assert len(expected) > 150
 
 
