@@ -195,7 +195,8 @@ The harness drives mub_rx_buf as mub_rx does. Its assumptions are:
 Each octet carries the low bits of its frame number and octet index, and
 each trailer carries the frame number (timestamp word), its inverse
 (first-path offset field) and the frame's octet count (payload length
-field), with the CUT flag clear on entry. The properties are given in the
+field, and the angle field of an STS frame, which takes its place in word
+3), with the CUT flag clear on entry. The properties are given in the
 following table.
 
 ==============  ================================================================
@@ -329,8 +330,8 @@ Abort            An abort leaves the sequencer idle or re-arming in the
 3.8 APB4 port
 -------------
 
-apb takes the whole host unit with free APB4 inputs, free events and
-estimate responses from the other units and a reset that may be asserted in
+apb takes the whole host unit with free APB4 inputs, free events,
+estimate responses and AoA unit outputs from the other units and a reset that may be asserted in
 any clock. The properties are that PREADY is high only in an access phase
 (PSEL and PENABLE) while reset is high and was high in the clock before,
 that PSLVERR is high only with PREADY, that every access phase out of reset
@@ -467,9 +468,11 @@ RTL makes the proof fail (section 6).
 
 Every property above that can be written without the harness's model is
 also a concurrent assertion, either in the RTL or in a checker bound into
-the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 25 unit test
+the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 27 unit test
 runs of the transmit path, the receive back end, the host and the STS
-generator with the checkers bound in. The 16 runs of the first three
+generator with the checkers bound in. sva_host_aoa and sva_rx_aoa, the
+AoA register and AoA frame tests with the checkers bound in, were added
+with the AoA fields of the host and the receive back end. The 16 runs of the first three
 passed in the simulator in the run of section 3.1, all 23 but sva_host_sts
 in the CI run of commit 4663e8d, and the two runs of sva_host_sts in the
 run that gave its proof's figure. The correspondence is given in the

@@ -269,6 +269,41 @@ quality and counter value to the host, which loads RX_STS and RX_STS_CTR
 from it. A frame that could not reserve its trailer gives no packet and
 no o_sts.
 
+7.2 AoA frames
+--------------
+
+A frame is an AoA frame when cfg.sts_mode and cfg.aoa_mode are both set
+at tl.frame_start (interface specification, section 5.12). The contexts
+latch this flag with the STS flag. The STS result then comes from the AoA
+unit together with its AoA fields (i_aoa, valid with i_sts_res.valid),
+and the frame takes both in the same clock. The trailer fields of an STS
+packet that carry the AoA result are given in the following table.
+
+=================  ==========================================================
+Field              Value in an STS packet
+=================  ==========================================================
+AOA_CLIP           i_aoa.clip, word 1 bit 16 (bit 0 of the rate code, which
+                   is zero in an STS frame)
+ANGLE              i_aoa.angle, word 3 bits 15:0 (the payload length field
+                   and the two bits above it)
+AOA_INVALID        i_aoa.invalid, flags bit 8
+=================  ==========================================================
+
+The fields of an AoA frame are taken only when the packet closes with its
+result and without ABORTED. A packet closed by rx_cmd.abort or by the next
+SFD, before or after the result, and a packet closed without a result carry
+AOA_INVALID with zero AoA fields. The packet of an STS frame that is not an
+AoA frame, and every data packet, has all AoA fields and AOA_INVALID clear,
+whatever i_aoa holds. AOA_MODE without STS_MODE therefore changes nothing.
+
+With evt.frame_done of an STS packet, o_aoa gives the packet's AoA fields
+(PDOA, ANGLE, MAG0, MAG1, AOA_CLIP and AOA_INVALID) to the host, valid with
+o_sts.valid. PDOA, MAG0 and MAG1 travel with the trailer record for this
+purpose and are not written into the packet. The assertion
+aoa_frame_agrees_a checks that a result taken by an STS frame marks the
+same kind of frame as its context, and aoa_invalid_zero_a that an invalid
+AoA result has zero fields.
+
 8 Verification
 ==============
 
@@ -312,6 +347,13 @@ rx_sts             STS frames with a passing and a failing result, an abort
                    data frames with a result sent during their decode. The
                    trailer fields and o_sts are checked against the values
                    driven
+rx_aoa             AoA frames with valid, clipped and invalid results, an
+                   abort before the result, the result ahead of the
+                   timestamp with and without an abort before the
+                   timestamp, a close by the next SFD, STS frames that are
+                   not AoA frames given stray AoA fields, and data frames
+                   with AOA_MODE set. The trailer fields, the flags and
+                   o_aoa are checked against the values driven
 =================  ==========================================================
 
 The BER of the demapper against a floating-point receiver is not measured

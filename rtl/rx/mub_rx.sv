@@ -22,9 +22,11 @@ module mub_rx
     /* verilator lint_off UNUSEDSIGNAL */
     input  mub_sts_res_s       i_sts_res,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  mub_aoa_res_s       i_aoa,
     output mub_rxhdr_s         o_rxhdr,
     output mub_rx_evt_s        o_evt,
     output mub_rx_sts_s        o_sts,
+    output mub_aoa_res_s       o_aoa,
     output logic               o_rx_tvalid,
     input  logic               i_rx_tready,
     output logic        [31:0] o_rx_tdata,
@@ -103,6 +105,7 @@ module mub_rx
   frame_ctx_s              new_ctx;
   trailer_s                trailer;
   logic       [      15:0] flags;
+  mub_aoa_res_s            aoa;
 
   assign abort = i_rx_cmd.abort;
 
@@ -123,13 +126,28 @@ module mub_rx
   always_comb begin
     new_ctx = acq_ctx_r;
     if (!acq_ctx_r.valid) begin
-      new_ctx         = '0;
-      new_ctx.gen     = i_cfg.gen;
-      new_ctx.ant_sel = i_cfg.ant_sel;
-      new_ctx.sts     = i_cfg.sts_mode;
-      new_ctx.sts_ctr = i_sts_ctr;
+      new_ctx           = '0;
+      new_ctx.gen       = i_cfg.gen;
+      new_ctx.ant_sel   = i_cfg.ant_sel;
+      new_ctx.sts       = i_cfg.sts_mode;
+      new_ctx.sts_ctr   = i_sts_ctr;
+      new_ctx.aoa.frame = i_cfg.sts_mode && i_cfg.aoa_mode;
     end
     new_ctx.valid = 1'b1;
+  end
+
+  // Only an AoA frame takes the AoA fields of its result. One closed early
+  // has no usable angle, even when its result was in.
+  always_comb begin
+    aoa       = '0;
+    aoa.frame = dec_ctx_r.aoa.frame;
+    if (dec_ctx_r.aoa.frame) begin
+      if (dec_ctx_r.sts_seen && !close_aborted) begin
+        aoa = dec_ctx_r.aoa;
+      end else begin
+        aoa.invalid = 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -141,6 +159,7 @@ module mub_rx
     flags[FLAG_SHORT_EST]   = dec_ctx_r.short_est;
     flags[FLAG_TS_INVALID]  = !dec_ctx_r.ts_seen || dec_ctx_r.ts_invalid;
     flags[FLAG_STS_FAIL]    = dec_ctx_r.sts && (!dec_ctx_r.sts_seen || dec_ctx_r.sts_fail);
+    flags[FLAG_AOA_INVALID] = aoa.invalid;
   end
 
   always_comb begin
@@ -155,6 +174,7 @@ module mub_rx
     trailer.fp_offset   = dec_ctx_r.fp_offset;
     trailer.sts         = dec_ctx_r.sts;
     trailer.sts_ctr     = dec_ctx_r.sts_ctr;
+    trailer.aoa         = aoa;
     if (dec_ctx_r.sts) begin
       trailer.rate        = '0;
       trailer.mhr_len     = '0;
@@ -182,12 +202,13 @@ module mub_rx
     end else begin
       // Settings of the frame being acquired
       if (i_tl.frame_start) begin
-        acq_ctx_r         <= '0;
-        acq_ctx_r.valid   <= 1'b1;
-        acq_ctx_r.gen     <= i_cfg.gen;
-        acq_ctx_r.ant_sel <= i_cfg.ant_sel;
-        acq_ctx_r.sts     <= i_cfg.sts_mode;
-        acq_ctx_r.sts_ctr <= i_sts_ctr;
+        acq_ctx_r           <= '0;
+        acq_ctx_r.valid     <= 1'b1;
+        acq_ctx_r.gen       <= i_cfg.gen;
+        acq_ctx_r.ant_sel   <= i_cfg.ant_sel;
+        acq_ctx_r.sts       <= i_cfg.sts_mode;
+        acq_ctx_r.sts_ctr   <= i_sts_ctr;
+        acq_ctx_r.aoa.frame <= i_cfg.sts_mode && i_cfg.aoa_mode;
       end else if (i_tl.abort || abort) begin
         acq_ctx_r.valid <= 1'b0;
       end
@@ -219,6 +240,12 @@ module mub_rx
         dec_ctx_r.sts_fail <= i_sts_res.fail;
         dec_ctx_r.sts_diff <= i_sts_res.diff;
         dec_ctx_r.sts_qual <= i_sts_res.quality;
+        dec_ctx_r.aoa.invalid <= i_aoa.invalid;
+        dec_ctx_r.aoa.clip    <= i_aoa.clip;
+        dec_ctx_r.aoa.pdoa    <= i_aoa.pdoa;
+        dec_ctx_r.aoa.angle   <= i_aoa.angle;
+        dec_ctx_r.aoa.mag0    <= i_aoa.mag0;
+        dec_ctx_r.aoa.mag1    <= i_aoa.mag1;
       end
 
       // Decoder state
@@ -342,6 +369,7 @@ module mub_rx
       o_rxhdr <= '0;
       o_evt   <= '0;
       o_sts   <= '0;
+      o_aoa   <= '0;
     end else begin
       o_rxhdr.valid <= hdr_ok && (dec_r == D_RUN) && !dec_clear;
       o_rxhdr.stop  <= hdr_err && (dec_r == D_RUN) && !abort && !forced;
@@ -361,6 +389,7 @@ module mub_rx
         o_sts.diff    <= buf_done_tr.sts_diff;
         o_sts.quality <= buf_done_tr.sts_qual;
         o_sts.ctr     <= buf_done_tr.sts_ctr;
+        o_aoa         <= buf_done_tr.aoa;
       end
       if (buf_done) begin
         o_evt.gen <= buf_done_gen;
@@ -384,6 +413,19 @@ module mub_rx
 
   phy_before_payload_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_ok |-> phy_done);
+
+  // The AoA unit and the frame context agree on the kind of frame, and an
+  // invalid result has zero fields
+  aoa_frame_agrees_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sts_res.valid && (dec_r == D_STS) && !dec_ctx_r.sts_seen
+    |-> i_aoa.frame == dec_ctx_r.aoa.frame);
+
+  aoa_invalid_zero_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sts_res.valid && i_aoa.invalid
+    |-> !i_aoa.clip && (i_aoa.pdoa == '0) && (i_aoa.angle == '0) && (i_aoa.mag0 == '0)
+        && (i_aoa.mag1 == '0));
 
   sts_decodes_nothing_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (dec_r == D_STS) |-> !dbit.valid);

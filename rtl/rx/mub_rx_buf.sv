@@ -35,6 +35,8 @@ module mub_rx_buf
   localparam int DIV_W = QSUM_W + 8;
   localparam int DIV_HALF = DIV_W / 2;
   localparam int OUT_DEPTH = 2;
+  // The rate code is zero in an STS frame, so its bit 0 carries AOA_CLIP
+  localparam int TR_AOA_CLIP_BIT = 16;
 
   localparam logic [BUF_PTR_W-1:0] BUF_WORDS = BUF_PTR_W'(BUF_DEPTH);
   localparam logic [BUF_PTR_W-1:0] RESV_WORDS = BUF_PTR_W'(TRAILER_WORDS);
@@ -142,9 +144,12 @@ module mub_rx_buf
     tr_data = '0;
     case (state_r)
       C_T0:    tr_data = tr_r.ts[31:0];
-      C_T1:    tr_data = {tr_r.sts_diff, tr_r.ant_sel, tr_r.rate, tr_r.gen, tr_r.ts[39:32]};
+      C_T1: begin
+        tr_data = {tr_r.sts_diff, tr_r.ant_sel, tr_r.rate, tr_r.gen, tr_r.ts[39:32]};
+        tr_data[TR_AOA_CLIP_BIT] = tr_r.rate[0] || tr_r.aoa.clip;
+      end
       C_T2:    tr_data = {3'b0, tr_r.mhr_len, qual_r, flags_out};
-      C_T3:    tr_data = {tr_r.fp_offset, 2'b0, tr_r.payload_len};
+      C_T3:    tr_data = {tr_r.fp_offset, tr_r.sts ? tr_r.aoa.angle : {2'b0, tr_r.payload_len}};
       default: ;
     endcase
   end

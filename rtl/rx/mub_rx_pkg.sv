@@ -37,6 +37,7 @@ package mub_rx_pkg;
   localparam int FLAG_SHORT_EST = 5;
   localparam int FLAG_TS_INVALID = 6;
   localparam int FLAG_STS_FAIL = 7;
+  localparam int FLAG_AOA_INVALID = 8;
 
   // Demapper thresholds as amp * K >> S, with K the constellation midpoint
   // scaled by the CCDM gain of prespreading {1}
@@ -99,6 +100,7 @@ package mub_rx_pkg;
     logic                         sts_fail;
     logic signed [STS_DIFF_W-1:0] sts_diff;
     logic [STS_QUAL_W-1:0]        sts_qual;
+    mub_aoa_res_s                 aoa;
   } frame_ctx_s;
 
   // Packet descriptor
@@ -109,7 +111,8 @@ package mub_rx_pkg;
   } desc_s;
 
   // Trailer contents captured at the close of a packet. An STS frame's
-  // quality replaces the link quality.
+  // quality replaces the link quality. The AoA fields beyond the angle and
+  // the clip flag go only to the host.
   typedef struct packed {
     logic [TIME_W-1:0]     ts;
     logic [7:0]            gen;
@@ -123,6 +126,7 @@ package mub_rx_pkg;
     logic [STS_DIFF_W-1:0] sts_diff;
     logic [STS_QUAL_W-1:0] sts_qual;
     logic [STS_CTR_W-1:0]  sts_ctr;
+    mub_aoa_res_s          aoa;
   } trailer_s;
 
 endpackage

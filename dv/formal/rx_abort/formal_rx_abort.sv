@@ -15,6 +15,7 @@ module formal_rx_abort
     input mub_sym_s    sym,
     input logic [31:0] sts_ctr,
     input mub_sts_res_s sts_res,
+    input mub_aoa_res_s aoa,
     input logic        tready
 );
 
@@ -38,9 +39,10 @@ module formal_rx_abort
   logic        [ 3:0] tkeep;
   logic               tlast;
   logic               tuser;
-  // The STS fields of a packet play no part in the abort
+  // The STS and AoA fields of a packet play no part in the abort
   /* verilator lint_off UNUSEDSIGNAL */
   mub_rx_sts_s        rx_sts;
+  mub_aoa_res_s       rx_aoa;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mub_rx dut (
@@ -54,9 +56,11 @@ module formal_rx_abort
       .i_sym      (sym),
       .i_sts_ctr  (sts_ctr),
       .i_sts_res  (sts_res),
+      .i_aoa      (aoa),
       .o_rxhdr    (rxhdr),
       .o_evt      (evt),
       .o_sts      (rx_sts),
+      .o_aoa      (rx_aoa),
       .o_rx_tvalid(tvalid),
       .i_rx_tready(tready),
       .o_rx_tdata (tdata),

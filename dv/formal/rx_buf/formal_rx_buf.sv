@@ -116,7 +116,8 @@ module formal_rx_buf
   // ===========================================================================
   // Octets carry the low bits of their frame number and octet index, and the
   // trailer carries the frame number and octet count, so the stream shows
-  // which frame each beat belongs to. Outside the close proof a zero quality
+  // which frame each beat belongs to. An STS frame's angle takes the place
+  // of the payload length in word 3, so it carries the count too. Outside the close proof a zero quality
   // denominator takes the divider's short exit, which keeps the bounded search
   // deep enough for two packets. The closer must be idle when an octet
   // arrives, because a payload word and a trailer word share the write port.
@@ -135,6 +136,7 @@ module formal_rx_buf
 `endif
       assume (trailer.ts[31:0] == in_frame_r);
       assume (trailer.payload_len == in_octets_r);
+      assume (!trailer.sts || trailer.aoa.angle == 16'(in_octets_r));
       assume (trailer.fp_offset == ~in_frame_r[15:0]);
       assume (trailer.flags[FLAG_CUT] == 1'b0);
     end

@@ -25,6 +25,7 @@ package mub_rx_tb_pkg;
   localparam int F_SHORT = 5;
   localparam int F_TS_INV = 6;
   localparam int F_STS_FAIL = 7;
+  localparam int F_AOA_INVALID = 8;
 
   typedef int unsigned uint_q[$];
   typedef byte unsigned octet_q[$];

@@ -23,6 +23,8 @@ module tb_mub_rx;
   logic        [31:0] sts_ctr;
   mub_sts_res_s       sts_res;
   mub_rx_sts_s        rx_sts;
+  mub_aoa_res_s       aoa_in;
+  mub_aoa_res_s       aoa_out;
   logic               tvalid;
   logic               tready;
   logic        [31:0] tdata;
@@ -43,9 +45,11 @@ module tb_mub_rx;
       .i_sym      (sym),
       .i_sts_ctr  (sts_ctr),
       .i_sts_res  (sts_res),
+      .i_aoa      (aoa_in),
       .o_rxhdr    (rxhdr),
       .o_evt      (evt),
       .o_sts      (rx_sts),
+      .o_aoa      (aoa_out),
       .o_rx_tvalid(tvalid),
       .i_rx_tready(tready),
       .o_rx_tdata (tdata),
@@ -80,6 +84,12 @@ module tb_mub_rx;
     bit     sts;
     int     sts_diff;
     longint sts_ctr;
+    bit     aoa;
+    bit     aoa_clip;
+    int     aoa_pdoa;
+    int     aoa_angle;
+    int     aoa_mag0;
+    int     aoa_mag1;
   } exp_s;
 
   localparam int SFD_GAP = 1000;
@@ -108,6 +118,7 @@ module tb_mub_rx;
   int     model_pkts;
   int     done_gen        [$];
   mub_rx_sts_s done_sts   [$];
+  mub_aoa_res_s done_aoa  [$];
   int     cut_events;
   int     cut_packets;
   int     hdr_err_before;
@@ -257,15 +268,33 @@ module tb_mub_rx;
                        s.diff, s.quality, s.ctr));
       end
     end
+    if (done_aoa.size() > 0) begin
+      mub_aoa_res_s a;
+      a = done_aoa.pop_front();
+      if (e.sts && (a.frame != e.aoa || a.invalid != ((flags >> F_AOA_INVALID) & 1)
+                    || a.clip != e.aoa_clip || a.pdoa != 16'(e.aoa_pdoa)
+                    || a.angle != 16'(e.aoa_angle) || a.mag0 != 16'(e.aoa_mag0)
+                    || a.mag1 != 16'(e.aoa_mag1))) begin
+        fail($sformatf("frame %0d o_aoa frame %0d invalid %0d clip %0d pdoa %h angle %h mags %h %h",
+                       e.id, a.frame, a.invalid, a.clip, a.pdoa, a.angle, a.mag0, a.mag1));
+      end
+    end
     if (flags & (1 << F_CUT)) cut_packets++;
-    if ((!e.sts && (w1 >> 20) != 0) || (w2 >> 29) != 0 || ((w3 >> 14) & 3) != 0) begin
+    if ((!e.sts && (w1 >> 20) != 0) || (w2 >> 29) != 0 || (!e.sts && ((w3 >> 14) & 3) != 0)) begin
       fail($sformatf("frame %0d unlisted trailer bits set", e.id));
     end
     if (e.sts && ((w1 >> 20) & 12'hFFF) != (e.sts_diff & 12'hFFF)) begin
       fail($sformatf("frame %0d STS_DIFF %0d, expected %0d", e.id, (w1 >> 20) & 12'hFFF,
                      e.sts_diff));
     end
-    if (!((e.hdr_may_be_zero && ((w1 >> 16) & 7) == 0 && ((w2 >> 24) & 31) == 0
+    // An STS frame has AOA_CLIP in the rate field's bit 16 and the angle in word 3
+    if (e.sts) begin
+      if (((w1 >> 16) & 7) != int'(e.aoa_clip) || ((w2 >> 24) & 31) != 0
+          || (w3 & 16'hFFFF) != (e.aoa_angle & 16'hFFFF)) begin
+        fail($sformatf("frame %0d STS word 1 bits 18:16 %0d, MAC header %0d, word 3 %h",
+                       e.id, (w1 >> 16) & 7, (w2 >> 24) & 31, w3 & 16'hFFFF));
+      end
+    end else if (!((e.hdr_may_be_zero && ((w1 >> 16) & 7) == 0 && ((w2 >> 24) & 31) == 0
           && (w3 & 14'h3FFF) == 0)
           || (((w1 >> 16) & 7) == e.rate && ((w2 >> 24) & 31) == e.mhr
               && (w3 & 14'h3FFF) == e.len))) begin
@@ -330,6 +359,7 @@ module tb_mub_rx;
         done_count++;
         done_gen.push_back(evt.gen);
         done_sts.push_back(rx_sts);
+        done_aoa.push_back(aoa_out);
       end
       if (rx_sts.valid && !evt.frame_done) fail("o_sts.valid without evt.frame_done");
       if (evt.cut) cut_events++;
@@ -358,6 +388,7 @@ module tb_mub_rx;
     sym    = '0;
     sts_res = '0;
     sts_ctr = '0;
+    aoa_in  = '0;
   endtask
 
   task automatic clocks(int n);
@@ -402,15 +433,18 @@ module tb_mub_rx;
     ts = '0;
   endtask
 
-  task automatic pulse_sts(bit fail_flag, int diff, int quality);
+  // The AoA fields come with the STS result
+  task automatic pulse_sts(bit fail_flag, int diff, int quality, mub_aoa_res_s aoa = '0);
     @(negedge clk);
     sts_res.valid   = 1'b1;
     sts_res.fail    = fail_flag;
     sts_res.diff    = STS_DIFF_W'(diff);
     sts_res.quality = STS_QUAL_W'(quality);
     sts_res.ctr     = $urandom;
+    aoa_in          = aoa;
     @(negedge clk);
     sts_res = '0;
+    aoa_in  = '0;
   endtask
 
   task automatic pulse_abort();
@@ -482,6 +516,12 @@ module tb_mub_rx;
     e.sts = 1'b0;
     e.sts_diff = 0;
     e.sts_ctr = 0;
+    e.aoa = 1'b0;
+    e.aoa_clip = 1'b0;
+    e.aoa_pdoa = 0;
+    e.aoa_angle = 0;
+    e.aoa_mag0 = 0;
+    e.aoa_mag1 = 0;
     e.flags |= f.rx_flags;
     e.data = f.rx_data;
     check_model_frame(f);
@@ -648,26 +688,42 @@ module tb_mub_rx;
   // One STS frame: trailer only with the STS fields. how: 0 passing result,
   // 1 failing result, 2 abort before the result, 3 result ahead of the
   // timestamp, 4 invalid timestamp, 5 closed by the next frame's SFD (the
-  // caller sends it)
-  task automatic run_sts_frame(int how);
-    int     gen = $urandom_range(255);
-    int     ant = $urandom_range(1);
-    bit     short_est = ($urandom_range(9) == 0);
-    int     fp_offset = $urandom_range(16'hFFFF);
-    longint ts_value = {$urandom, $urandom} & 40'hFF_FFFF_FFFF;
-    longint sfd_idx = {$urandom, $urandom} & 34'h3_FFFF_FFFF;
-    int     diff = $urandom_range(4094) - 2047;
-    int     quality = $urandom_range(255);
-    bit     sts_fail = (how == 1) || (how == 4) || ($urandom_range(3) == 0);
-    longint ctr = $urandom;
-    int     hdr_before = hdr_valid_count + stop_count;
-    exp_s   e;
+  // caller sends it), 6 result ahead of the timestamp and an abort before
+  // the timestamp. An AoA frame gets AoA fields with its result; any other
+  // STS frame gets stray ones, which must not reach the packet.
+  task automatic run_sts_frame(int how, bit aoa = 1'b0);
+    int           gen = $urandom_range(255);
+    int           ant = $urandom_range(1);
+    bit           short_est = ($urandom_range(9) == 0);
+    int           fp_offset = $urandom_range(16'hFFFF);
+    longint       ts_value = {$urandom, $urandom} & 40'hFF_FFFF_FFFF;
+    longint       sfd_idx = {$urandom, $urandom} & 34'h3_FFFF_FFFF;
+    int           diff = $urandom_range(4094) - 2047;
+    int           quality = $urandom_range(255);
+    bit           sts_fail = (how == 1) || (how == 4) || ($urandom_range(3) == 0);
+    longint       ctr = $urandom;
+    int           hdr_before = hdr_valid_count + stop_count;
+    mub_aoa_res_s fields;
+    exp_s         e;
+
+    // AoA fields as the AoA unit gives them: zero when invalid, and every
+    // STS failure makes them invalid
+    fields = mub_aoa_res_s'({$urandom, $urandom, $urandom});
+    fields.frame = aoa;
+    fields.invalid = 1'b0;
+    if (aoa && (sts_fail || $urandom_range(3) == 0)) begin
+      fields         = '0;
+      fields.frame   = 1'b1;
+      fields.invalid = 1'b1;
+    end
 
     frame_id++;
     cfg.sts_mode = 1'b1;
+    cfg.aoa_mode = aoa;
     sts_ctr      = 32'(ctr);
     frame_start(gen, ant);
     cfg.sts_mode = 1'($urandom);
+    cfg.aoa_mode = 1'($urandom);
     sts_ctr      = $urandom;
     clocks($urandom_range(40, 5));
     pulse_est(short_est);
@@ -675,7 +731,7 @@ module tb_mub_rx;
 
     e.id = frame_id;
     e.data = {};
-    e.flags = (short_est ? (1 << F_SHORT) : 0) | ((how == 4) ? (1 << F_TS_INV) : 0);
+    e.flags = (short_est ? (1 << F_SHORT) : 0) | ((how == 4 || how == 6) ? (1 << F_TS_INV) : 0);
     e.flags_optional = 0;
     e.prefix_ok = 1'b0;
     e.cut_len_known = 1'b0;
@@ -693,6 +749,12 @@ module tb_mub_rx;
     e.hdr_may_be_zero = 1'b0;
     e.sts = 1'b1;
     e.sts_ctr = ctr;
+    e.aoa = aoa;
+    e.aoa_clip = 1'b0;
+    e.aoa_pdoa = 0;
+    e.aoa_angle = 0;
+    e.aoa_mag0 = 0;
+    e.aoa_mag1 = 0;
     if (how == 2 || how == 5) begin
       e.flags |= (1 << F_ABORTED) | (1 << F_STS_FAIL);
       e.sts_diff = 0;
@@ -702,23 +764,37 @@ module tb_mub_rx;
       e.sts_diff = diff;
       e.quality = quality;
     end
+    if (how == 6) e.flags |= 1 << F_ABORTED;
+    if (aoa && (how == 2 || how == 5 || how == 6 || fields.invalid)) begin
+      e.flags |= 1 << F_AOA_INVALID;
+    end else if (aoa) begin
+      e.aoa_clip = fields.clip;
+      e.aoa_pdoa = fields.pdoa;
+      e.aoa_angle = fields.angle;
+      e.aoa_mag0 = fields.mag0;
+      e.aoa_mag1 = fields.mag1;
+    end
     expq.push_back(e);
     cur_id = frame_id;
 
     pulse_sfd(sfd_idx);
     clocks($urandom_range(60, 10));
-    if (how == 3) begin
+    if (how == 3 || how == 6) begin
       int done_before = done_count;
-      pulse_sts(sts_fail, diff, quality);
+      pulse_sts(sts_fail, diff, quality, fields);
       clocks($urandom_range(200, 20));
       checks++;
       if (done_count != done_before) fail("STS packet closed ahead of the timestamp");
     end
-    pulse_ts(ts_value, how == 4, fp_offset);
+    if (how == 6) begin
+      pulse_abort();
+    end else begin
+      pulse_ts(ts_value, how == 4, fp_offset);
+    end
     clocks($urandom_range(2000, 100));
     if (how == 2) pulse_abort();
     // A result in the clock of an abort or after it belongs to no frame
-    if (how == 0 || how == 1 || how == 4 || how == 2) pulse_sts(sts_fail, diff, quality);
+    if (how == 0 || how == 1 || how == 4 || how == 2) pulse_sts(sts_fail, diff, quality, fields);
     clocks(200);
     checks++;
     if (hdr_valid_count + stop_count != hdr_before) fail("rxhdr for an STS frame");
@@ -743,6 +819,26 @@ module tb_mub_rx;
       for (int how = 0; how < 6; how++) run_sts_frame(how);
       run_sts_frame(0);
       cfg.sts_mode = 1'b0;
+      run_frame(random_frame());
+      drain();
+    end
+  endtask
+
+  // AoA frames of every outcome, STS frames without AoA and data frames with
+  // AOA_MODE set, which must all leave the AoA fields clear
+  task automatic test_aoa();
+    for (int round = 0; round < 3; round++) begin
+      cfg.sts_mode = 1'b0;
+      cfg.aoa_mode = 1'b1;
+      run_frame(random_frame());
+      for (int how = 0; how < 7; how++) run_sts_frame(how, 1'b1);
+      for (int k = 0; k < 4; k++) run_sts_frame(0, 1'b1);
+      run_sts_frame(5, 1'b1);
+      run_sts_frame(0, 1'b0);
+      run_sts_frame(5, 1'b0);
+      run_sts_frame(1, 1'b1);
+      cfg.sts_mode = 1'b0;
+      cfg.aoa_mode = 1'b1;
       run_frame(random_frame());
       drain();
     end
@@ -1063,6 +1159,7 @@ module tb_mub_rx;
       "reset":        test_reset();
       "noise":        test_noise();
       "sts":          test_sts();
+      "aoa":          test_aoa();
       "all": begin
         test_mac_headers();
         test_errors();
