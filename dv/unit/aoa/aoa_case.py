@@ -294,6 +294,67 @@ def cal_meet_frames(rng):
 
 
 # ------------------------------------------------------------------------------
+# The model's own vector files
+# ------------------------------------------------------------------------------
+SEG_OF_N = {1: 0, 2: 1, 4: 2}
+OUTPUTS = ("invalid", "pdoa", "angle", "clip", "mag0", "mag1")
+
+
+def model_frame(rng, values):
+    """A Frame from the 21 columns of lags.txt, and its listed outputs."""
+    (a0_re, a0_im, a1_re, a1_im, phase, spacing, aoa_frame, n_seg, fail, path, other_ok,
+     *outputs) = values
+    frame = Frame((a0_re, a0_im), (a1_re, a1_im), phase=phase, spacing=spacing,
+                  aoa_mode=aoa_frame, seg=SEG_OF_N[n_seg], ant_sel=rng.randint(0, 1),
+                  other_ok=other_ok, fail=fail or not path, diff=rng.randint(-2048, 2047),
+                  quality=rng.randint(0, 255), ctr=rng.getrandbits(32))
+    return frame, dict(zip(OUTPUTS, outputs[:len(OUTPUTS)]))
+
+
+def model_files(rng, lags, cal):
+    """Frames of lags.txt and of the runs of cal.txt, each run started in the
+    computation of its first frame, with the outputs and run results the files
+    list."""
+    frames = []
+    listed = []
+    for line in Path(lags).read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            frame, outputs = model_frame(rng, [int(v) for v in line.split()])
+            frames.append(frame)
+            listed.append((outputs, None))
+    run_start = None
+    for line in Path(cal).read_text().splitlines():
+        words = line.split()
+        if not words or words[0].startswith("#"):
+            continue
+        if words[0] == "run":
+            run_start = (int(words[2]), int(words[3]))
+        elif words[0] == "frame":
+            frame, outputs = model_frame(rng, [int(v) for v in words[1:]])
+            if run_start is not None:
+                start_on(frame, 1, run_start[0], run_start[1])
+                run_start = None
+            frames.append(frame)
+            listed.append((outputs, None))
+        elif words[0] == "result":
+            outputs, _ = listed[-1]
+            listed[-1] = (outputs, (int(words[1]), int(words[2])))
+    return frames, listed
+
+
+def check_listed(lines, listed):
+    """The expected values written must be those the files list."""
+    for number, (line, (outputs, run)) in enumerate(zip(lines, listed), 1):
+        values = [int(v) for v in line.split()[1:]]
+        written = dict(zip(OUTPUTS, (values[24], values[26], values[27], values[25],
+                                     values[28], values[29])))
+        if written != outputs:
+            raise SystemExit(f"frame {number}: expected {written}, the file lists {outputs}")
+        if run is not None and (values[32], values[33], values[34]) != (1, *run):
+            raise SystemExit(f"frame {number}: run result {values[32:35]}, the file lists {run}")
+
+
+# ------------------------------------------------------------------------------
 # Expected values
 # ------------------------------------------------------------------------------
 def expect(frames):
@@ -334,7 +395,10 @@ def expect(frames):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["random", "edges", "clear", "cal_log2n", "cal_meet"])
+    parser.add_argument("kind", choices=["random", "edges", "clear", "cal_log2n", "cal_meet",
+                                         "model"])
+    parser.add_argument("--lags", default="dv/tests/cases/aoa/lags.txt")
+    parser.add_argument("--cal", default="dv/tests/cases/aoa/cal.txt")
     parser.add_argument("--count", type=int, default=500)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
@@ -349,12 +413,17 @@ def main():
         frames = clear_frames(rng, args.count)
     elif args.kind == "cal_log2n":
         frames = cal_log2n_frames(rng)
-    else:
+    elif args.kind == "cal_meet":
         frames = cal_meet_frames(rng)
+    else:
+        frames, listed = model_files(rng, args.lags, args.cal)
 
+    lines = expect(frames)
+    if args.kind == "model":
+        check_listed(lines, listed)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    (out / "frames.txt").write_text("\n".join(expect(frames)) + "\n")
+    (out / "frames.txt").write_text("\n".join(lines) + "\n")
     print(f"{len(frames)} frames in {out / 'frames.txt'}")
     return 0
 
