@@ -370,3 +370,82 @@ calibration error can give, has no angle and sets AOA_CLIP. With SPACING
 below 2.0 the PDoA wraps before the sine reaches 1, so a path beyond
 asin(SPACING / 2) is reported at another angle. A path from behind the
 line of the ports gives the angle of its mirror image in front of it.
+
+8 Implementation
+================
+
+8.1 Modules
+-----------
+
+The unit is built from the modules given in the following table.
+
+==============  ==============================================================
+Module          Function
+==============  ==============================================================
+mub_aoa_cordic  CORDIC of section 4.1, vectoring or rotation, one iteration
+                per clock, x and y of 33 bits
+mub_aoa_sqrt    restoring square root, one result bit per clock
+mub_aoa_phase   product, prescale, PDoA, sine, cosine, angle, magnitudes and
+                the phasor of the calibration run, with one CORDIC
+mub_aoa_cal     calibration run, its sums, and MEAN and COHERENCE with a
+                second CORDIC
+mub_aoa         frame control, antenna swap, result path
+==============  ==============================================================
+
+The calibration run has a CORDIC of its own, so that the mean of a
+completed run never waits for the next frame's computation.
+
+8.2 Schedule
+------------
+
+AOA_LATENCY is 69 clocks and AOA_CAL_LATENCY is 21 clocks. Every AoA
+frame takes the same steps, an invalid one included, and the steps are
+given in the following table in clocks after i_sts_res.valid (clock 0).
+
+==============================================  ===========
+Step                                            Clocks
+==============================================  ===========
+Lag values, PHASE and SPACING latched           0
+Eight 22 by 12 bit partial products of z        1 to 8
+Last partial product added                      9
+Prescale (magnitude, bit length, shift)         10 to 12
+Vectoring CORDIC of z, raw and pdoa             13 to 30
+Rotation CORDIC of raw (the phasor)             30 to 47
+Spacing product in two 16 by 9 bit halves       31
+Sum, rounding and limit of s15                  32
+Square of s15 in three partial products         33
+Square root of 2^30 - s15^2                     34 to 51
+Vectoring CORDIC of (c15, s15)                  51 to 68
+o_res and o_aoa                                 69
+==============================================  ===========
+
+The result that completes a run adds its phasor in its own clock c. The
+vectoring CORDIC of the sums runs in clocks c + 1 to c + 18, the product
+X C is formed in two 12 by 23 bit halves in clocks c + 18 and c + 19,
+COHERENCE in clock c + 20, and o_cal.done is high in clock c + 21.
+
+With the STS result 149 or 150 clocks after the last sample that the
+correlator needs, the passed-on result of an AoA frame comes 218 or 219
+clocks after that sample when the timestamp is on time.
+
+8.3 Synthesis
+-------------
+
+The unit alone was synthesized by make synth-aoa on the RTL of commit
+3355f1e with two synthesis threads, with the constraints and timing of
+the other units (Mirabilite-UWB synthesis and timing, section 5). The
+results are given in the following table.
+
+=========  =========  ==========  ===============  ==============
+Cells      Registers  Area (um2)  Setup WNS (ps)   Hold WNS (ps)
+=========  =========  ==========  ===============  ==============
+12,430     1,074      1,492.0     949.4            38.4
+=========  =========  ==========  ===============  ==============
+
+The worst setup path runs from the input i_ctrl to the output o_cal,
+through the gate that drops o_cal.done in the clock of cal_start, and
+carries both port budgets. The worst path between registers is the upper
+half of the spacing product (u_phase.spacing_r to u_phase.space_hi_r, 22
+cells) with 1,992.5 ps of slack. An iteration of the CORDIC, the shift
+and the 33-bit add in one clock, has 2,032.5 ps. The netlist holds no
+latch and no combinational loop.
