@@ -43,13 +43,20 @@ RATE5_FE_SEEDS   ?= 10001,10004,10005,10011,10012,10014,10015,10024,10029,10031,
 STS_RUNS         ?= 10
 STS_FRAMES       ?= 10
 
+# Angle of arrival: RUNS x FRAMES per point after a calibration run of
+# 2^AOA_LOG2N frames, at most three simulations at a time
+AOA_RUNS         ?= 4
+AOA_FRAMES       ?= 25
+AOA_LOG2N        ?= 3
+AOA_JOBS         ?= 3
+
 RUN_TESTS        := $(PYTHON) dv/scripts/run_tests.py -j $(TARGET_JOBS) --timeout $(TARGET_TIMEOUT)
 
 .PHONY: targets target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset \
-        target-rate5 target-rate5-fe target-rate5-model target-sts
+        target-rate5 target-rate5-fe target-rate5-model target-sts target-aoa
 
 targets: target-ts target-ts-multipath target-ts-offset target-ber target-ber-offset target-rate5 \
-         target-rate5-model target-sts
+         target-rate5-model target-sts target-aoa
 
 # ------------------------------------------------------------------------------
 # Timestamp error
@@ -194,3 +201,18 @@ target-sts:
 	$(PYTHON) dv/scripts/sts_targets.py score $(TARGET_BUILD)/sts \
 	  --frames $(shell echo $$(($(STS_RUNS) * $(STS_FRAMES))))
 	@test "$$(cat $(TARGET_BUILD)/sts/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }
+
+# ------------------------------------------------------------------------------
+# Angle of arrival
+# ------------------------------------------------------------------------------
+# Measured figures only: the requirements set no target for them.
+target-aoa:
+	rm -rf $(TARGET_BUILD)/aoa
+	$(PYTHON) dv/scripts/aoa_targets.py runs --runs $(AOA_RUNS) --frames $(AOA_FRAMES) \
+	  --log2n $(AOA_LOG2N) --first-seed 7001 --out $(TARGET_BUILD)/aoa/runs.yaml
+	$(PYTHON) dv/scripts/run_tests.py -j $(AOA_JOBS) --timeout $(TARGET_TIMEOUT) \
+	  --lists $(TARGET_BUILD)/aoa/runs.yaml --build $(TARGET_BUILD)/aoa; \
+	  echo $$? > $(TARGET_BUILD)/aoa/runs.status
+	$(PYTHON) dv/scripts/aoa_targets.py score $(TARGET_BUILD)/aoa --runs $(AOA_RUNS) \
+	  --frames $(shell echo $$(($(AOA_RUNS) * $(AOA_FRAMES))))
+	@test "$$(cat $(TARGET_BUILD)/aoa/runs.status)" = 0 || { echo "FAIL: a run failed"; exit 1; }

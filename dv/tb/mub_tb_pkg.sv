@@ -26,6 +26,7 @@ package mub_tb_pkg;
   localparam int     FLAG_SHORT_EST   = 5;
   localparam int     FLAG_TS_INVALID  = 6;
   localparam int     FLAG_STS_FAIL    = 7;
+  localparam int     FLAG_AOA_INVALID = 8;
 
   // ===========================================================================
   // Error count and reporting
@@ -572,6 +573,12 @@ package mub_tb_pkg;
     function int sts_diff();
       return int'($signed(trailer[1][31:20]));
     endfunction
+    function int angle();
+      return int'($signed(trailer[3][15:0]));
+    endfunction
+    function bit aoa_clip();
+      return trailer[1][16];
+    endfunction
   endclass
 
   // An unflagged packet holds exactly the octets its header announces.
@@ -585,21 +592,38 @@ package mub_tb_pkg;
   endfunction
 
   // Stream format and trailer of a receive packet. With sts_frames set, a
-  // trailer-only packet may be an STS frame's and carry STS_DIFF.
-  function automatic void check_rx_format(string name, mub_tb_rx_pkt pkt, bit sts_frames = 0);
+  // trailer-only packet may be an STS frame's and carry STS_DIFF. With
+  // aoa_frames set as well, such a packet may also carry ANGLE in the
+  // payload length's place, AOA_CLIP in rate bit 0 and AOA_INVALID.
+  function automatic void check_rx_format(string name, mub_tb_rx_pkt pkt, bit sts_frames = 0,
+                                          bit aoa_frames = 0);
     bit sts_packet;
+    bit aoa_packet;
     sts_packet = sts_frames && pkt.octets.size() == 0 && pkt.rate() == 0 && pkt.mhr_len() == 0
                  && pkt.payload_len() == 0;
+    aoa_packet = sts_frames && aoa_frames && pkt.octets.size() == 0
+                 && pkt.trailer[1][18:17] == 0 && pkt.mhr_len() == 0;
+    sts_packet |= aoa_packet;
     if (!pkt.keep_ok)
       fail($sformatf("%s RX packet: TKEEP or TUSER pattern breaks the packet format", name));
     if (pkt.tuser != (pkt.flags() != 0))
       fail($sformatf("%s RX packet: TUSER %0b with flags %h", name, pkt.tuser, pkt.flags()));
     if ((pkt.trailer[1][31:20] != 0 && !sts_packet) || pkt.trailer[2][31:29] != 0
-        || pkt.trailer[3][15:14] != 0)
+        || (pkt.trailer[3][15:14] != 0 && !aoa_packet) || pkt.flags()[15:9] != 0)
       fail($sformatf("%s RX packet: unlisted trailer bits set", name));
     if (pkt.flags()[FLAG_STS_FAIL] && !sts_packet)
       fail($sformatf("%s RX packet: STS_FAIL on a packet that is not an STS frame's", name));
-    check_whole_or_flagged(name, pkt);
+    if (pkt.flags()[FLAG_AOA_INVALID] && !aoa_packet)
+      fail($sformatf("%s RX packet: AOA_INVALID on a packet that is not an AoA frame's", name));
+    if (aoa_packet) begin
+      if (pkt.flags()[FLAG_AOA_INVALID] && (pkt.angle() != 0 || pkt.aoa_clip()))
+        fail($sformatf("%s RX packet: AOA_INVALID with ANGLE %0d and AOA_CLIP %0b", name,
+                       pkt.angle(), pkt.aoa_clip()));
+      if (pkt.angle() > 16384 || pkt.angle() < -16384)
+        fail($sformatf("%s RX packet: ANGLE %0d beyond 90 degrees", name, pkt.angle()));
+    end else begin
+      check_whole_or_flagged(name, pkt);
+    end
   endfunction
 
   class mub_tb_axis_sink;
@@ -890,8 +914,9 @@ package mub_tb_pkg;
   // With two_ports set the receiver has a second antenna port at d = spacing
   // wavelengths on the +x side of port 0. A tap from angle theta reaches
   // port 1 earlier by spacing sin(theta) / f_c, which turns its baseband
-  // phase by +2 pi spacing sin(theta), and each port adds its own RF phase.
-  // With two_ports clear both ports carry exactly the signal of port 0.
+  // phase by +2 pi spacing sin(theta), and each port adds its own RF phase
+  // and gain. With two_ports clear both ports carry exactly the signal of
+  // port 0.
   class mub_tb_channel;
     localparam int  TABLE_STEPS = 256;
     localparam real PULSE_LEFT  = 3.0;
@@ -919,6 +944,7 @@ package mub_tb_pkg;
     real            spacing;
     real            carrier_ghz;
     real            port_phase[2];
+    real            port_gain[2];
 
     function new(mub_tb_dac_mon source, real src_t0, real src_period, mub_tb_rng rng);
       this.source     = source;
@@ -935,6 +961,7 @@ package mub_tb_pkg;
       spacing         = 0.5;
       carrier_ghz     = 8.0 * 0.9984;
       port_phase      = '{0.0, 0.0};
+      port_gain       = '{1.0, 1.0};
       build_pulse();
     endfunction
 
@@ -1121,8 +1148,8 @@ package mub_tb_pkg;
         if (two_ports) begin
           real turn, gain_re, gain_im, rot_re, rot_im;
           turn    = port_phase[port] + (port == 1 ? 2.0 * PI * spacing * $sin(tap_angle[l]) : 0.0);
-          rot_re  = $cos(turn);
-          rot_im  = $sin(turn);
+          rot_re  = port_gain[port] * $cos(turn);
+          rot_im  = port_gain[port] * $sin(turn);
           gain_re = tap_re[l] * rot_re - tap_im[l] * rot_im;
           gain_im = tap_re[l] * rot_im + tap_im[l] * rot_re;
           sig_re += gain_re * acc_re - gain_im * acc_im;
@@ -1317,6 +1344,7 @@ package mub_tb_pkg;
     logic [23:0]       turnaround;
     bit                sts_mode;
     int                sts_seg;
+    bit                aoa_mode;
   } mub_tb_bank_t;
 
   // STS key and counter values of one bank, each with its written flag
@@ -1338,6 +1366,7 @@ package mub_tb_pkg;
     word[FRAME_NCIR_LSB+:7] = 7'(bank.n_cir);
     word[FRAME_STS_MODE]    = bank.sts_mode;
     word[FRAME_STS_SEG+:2]  = 2'(bank.sts_seg);
+    word[FRAME_AOA_MODE]    = bank.aoa_mode;
     return word;
   endfunction
 
@@ -1376,6 +1405,7 @@ package mub_tb_pkg;
     bit                   sts_tx_loaded;
     bit                   sts_rx_loaded;
     bit                   sts_used;
+    bit                   aoa_used;
 
     function new(string name, virtual mub_tb_dev_if vif, mub_tb_apb apb);
       this.name    = name;
@@ -1402,6 +1432,7 @@ package mub_tb_pkg;
       shadow.turnaround     = '0;
       shadow.sts_mode       = 1'b0;
       shadow.sts_seg        = 0;
+      shadow.aoa_mode       = 1'b0;
       sts_shadow            = '{default: '0};
       sts_pending           = sts_shadow;
       sts_active            = sts_shadow;
@@ -1472,6 +1503,7 @@ package mub_tb_pkg;
       commit_pending = 1'b0;
       apply_sts();
       if (active.sts_mode) sts_used = 1'b1;
+      if (active.sts_mode && active.aoa_mode) aoa_used = 1'b1;
       generation     = (generation + 1) % 256;
       applied_cycle.push_back(vif.cycle);
       applied_gen.push_back(generation);

@@ -137,6 +137,8 @@ package mub_tb_regs_pkg;
   localparam int RX_STS_DIFF_LSB  = 0;
   localparam int RX_STS_QUAL_LSB  = 16;
   localparam int RX_STS_FAIL      = 24;
+  localparam int RX_STS_AOA_INV   = 25;
+  localparam int RX_STS_AOA_CLIP  = 26;
 
   // AOA_CAL_CTRL, AOA_CAL_RES, RX_AOA and RX_AOA_INFO
   localparam int AOA_CAL_START    = 0;

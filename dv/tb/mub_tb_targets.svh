@@ -87,6 +87,7 @@
   // ===========================================================================
   mub_tb_rx_pkt rx_done_b[$];
   bit           sts_packets;
+  bit           aoa_packets;
 
   // packet format of every packet from B, STS packets allowed with sts_packets
   task automatic rx_checker();
@@ -95,7 +96,7 @@
       wait_clock(1);
       while (sink[1].packets.size() > 0) begin
         pkt = sink[1].packets.pop_front();
-        check_rx_format("B", pkt, sts_packets);
+        check_rx_format("B", pkt, sts_packets, aoa_packets);
         rx_done_b.push_back(pkt);
       end
     end

@@ -90,7 +90,7 @@ module tb_top;
         pkt = sink[d].packets.pop_front();
         cover_hit($sformatf("rx_rate_%0d", pkt.rate()));
         for (int f = 0; f < 7; f++) if (pkt.flags()[f]) cover_hit($sformatf("rx_flag_%0d", f));
-        check_rx_format(name_of(d), pkt, mac[d].sts_used);
+        check_rx_format(name_of(d), pkt, mac[d].sts_used, mac[d].aoa_used);
 
         // a frame lasts at most about 790,000 clocks before its packet ends
         if (!mac[d].generation_in_force(pkt.generation(),
@@ -957,6 +957,7 @@ module tb_top;
 
   `include "tb_top_rx.svh"
   `include "tb_top_sts.svh"
+  `include "tb_top_aoa.svh"
 
   // ===========================================================================
   // Main sequence
@@ -974,6 +975,7 @@ module tb_top;
     join_none
 
     start_devices();
+    if (test_name.len() > 4 && test_name.substr(0, 3) == "aoa_") aoa_start();
 
     case (test_name)
       "tx_vectors":        test_tx_vectors();
@@ -1007,6 +1009,17 @@ module tb_top;
       "sts_fp_window":     test_sts_fp_window();
       "sts_reset":         test_sts_reset();
       "sts_attack_field":  test_sts_attack_field();
+      "aoa_angles":        test_aoa_angles();
+      "aoa_calibration":   test_aoa_calibration();
+      "aoa_nseg1":         test_aoa_nseg1();
+      "aoa_mismatch":      test_aoa_mismatch();
+      "aoa_abort":         test_aoa_abort();
+      "aoa_reset":         test_aoa_reset();
+      "aoa_commit":        test_aoa_commit();
+      "aoa_no_sts":        test_aoa_no_sts();
+      "aoa_regs":          test_aoa_regs();
+      "aoa_other_port":    test_aoa_other_port();
+      "aoa_tx_start":      test_aoa_tx_start();
       default:             fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -23,6 +23,9 @@
   mub_tb_tx_vec data_vecs[$];
   int           sts_min_qual = 32;
 
+  // set by the AoA tests while B's frames are AoA frames
+  bit           aoa_frame_check = 1'b0;
+
   function automatic logic [127:0] sts_words(longint keys[string], string name);
     logic [127:0] value;
     for (int i = 0; i < 4; i++) value[127 - 32 * i -: 32] = 32'(keys[$sformatf("%s%0d", name, i)]);
@@ -167,22 +170,30 @@
                                   bit found = 1, logic [1:0] sts_errors = 2'b00);
     logic [31:0] rx_sts;
     logic [15:0] flags;
+    logic [15:0] all_flags;
     longint      ts_error;
     longint      sts_error;
     int          diff;
     int unsigned errors_before;
     errors_before = error_count;
-    flags = pkt.flags();
-    diff  = pkt.sts_diff();
+    all_flags = pkt.flags();
+    flags     = all_flags;
+    diff      = pkt.sts_diff();
+
+    // the AoA fields of an AoA frame are checked by the AoA tests
+    if (aoa_frame_check) flags[FLAG_AOA_INVALID] = 1'b0;
     note($sformatf("%s: flags %h, STS_DIFF %0d, quality %0d, timestamp %h", label, flags, diff,
                    pkt.quality(), pkt.timestamp()));
 
     // trailer-only packet of this bank
     if (pkt.octets.size() != 0)
       fail($sformatf("%s: STS packet with %0d data octets", label, pkt.octets.size()));
-    if (pkt.rate() != 0 || pkt.mhr_len() != 0 || pkt.payload_len() != 0)
+    if (!aoa_frame_check && (pkt.rate() != 0 || pkt.mhr_len() != 0 || pkt.payload_len() != 0))
       fail($sformatf("%s: rate %0d, MAC header %0d, payload %0d in an STS trailer", label,
                      pkt.rate(), pkt.mhr_len(), pkt.payload_len()));
+    if (aoa_frame_check && (pkt.trailer[1][18:17] != 0 || pkt.mhr_len() != 0))
+      fail($sformatf("%s: rate bits %b, MAC header %0d in an AoA trailer", label,
+                     pkt.trailer[1][18:17], pkt.mhr_len()));
     if (pkt.generation() != mac[1].generation)
       fail($sformatf("%s: generation %0d, expected %0d", label, pkt.generation(),
                      mac[1].generation));
@@ -227,9 +238,12 @@
     apb[1].read(REG_RX_STS, rx_sts);
     if (rx_sts[RX_STS_DIFF_LSB+:12] !== pkt.trailer[1][31:20]
         || rx_sts[RX_STS_QUAL_LSB+:8] !== 8'(pkt.quality())
-        || rx_sts[RX_STS_FAIL] !== flags[FLAG_STS_FAIL])
-      fail($sformatf("%s: RX_STS %h against the packet's STS_DIFF %0d, quality %0d, STS_FAIL %b",
-                     label, rx_sts, diff, pkt.quality(), flags[FLAG_STS_FAIL]));
+        || rx_sts[RX_STS_FAIL] !== flags[FLAG_STS_FAIL]
+        || rx_sts[RX_STS_AOA_INV] !== all_flags[FLAG_AOA_INVALID]
+        || rx_sts[RX_STS_AOA_CLIP] !== pkt.aoa_clip())
+      fail($sformatf("%s: RX_STS %h against the packet's STS_DIFF %0d, quality %0d, STS_FAIL %b, AOA_INVALID %b, AOA_CLIP %b",
+                     label, rx_sts, diff, pkt.quality(), flags[FLAG_STS_FAIL],
+                     all_flags[FLAG_AOA_INVALID], pkt.aoa_clip()));
     apb[1].read_expect(REG_RX_STS_CTR, ctr);
 
     // ERROR.STS_LIMIT and STS_KEY only for a frame that may not use its counter
