@@ -7,7 +7,7 @@ import math
 import numpy as np
 import pytest
 
-from mub_model import aoa
+from mub_model import aoa, framing
 from mub_model.channel import (AoaPath, add_noise, analog_receive, port_taps, switch_ports,
                                switch_schedule, two_port_receive)
 from mub_model.rx_float import (STS_LAGS, Finger, sts_correlate, sts_drift_k, sts_energy,
@@ -612,3 +612,29 @@ def test_port_delay_difference_loss():
             worst[abs(shift)] = max(worst.get(abs(shift), (-99, 0)), (loss, fraction))
     assert 1.2 <= worst[0.25][0] <= 1.4 and worst[0.25][1] == 0
     assert 3.0 <= worst[0.5][0] <= 3.2 and worst[0.5][1] == 0
+
+
+@pytest.mark.parametrize("n_seg", [2, 4])
+def test_residual_carrier_offset(n_seg):
+    # 1.8 kHz turns the 5,120 samples between the O and R segments of two
+    # segments into 605 units of PDoA, with the sign of the frame's port.
+    # Four segments cancel it. The budget of the top-level checks allows
+    # 605 and 0 with 16 units for the CORDIC table, which bounds the rest.
+    step = 2 * math.pi * 1800.0 / 998.4e6
+    frame = transmit_sts(KEY, 9, 16, n_seg)
+    samples = np.concatenate([np.zeros(RECORD_LEAD), frame.samples])
+    sfd = RECORD_LEAD + frame.sfd_offset + 3
+    budget = aoa.angle_units(step * framing.STS_SEGMENT_SAMPLES) if n_seg == 2 else 0.0
+    assert n_seg == 4 or round(budget) == 605
+    for ant_sel in (0, 1):
+        for degrees in (0, 30):
+            theta = math.radians(degrees)
+            port0, port1 = two_port_receive(samples, [AoaPath(3.4, 1.0, theta)], step=step)
+            ports = aoa.segment_ports(n_seg, True, ant_sel)
+            schedule = switch_schedule(len(port0), sfd, n_seg, ant_sel, ports, latency=23)
+            stream = switch_ports(port0, port1, schedule, settle=50)
+            _, _, _, (lag0, lag1) = correlate_ports(stream, sfd, frame, ant_sel)
+            bias = (aoa.angle_units(np.angle(lag1 * np.conj(lag0)))
+                    - aoa.angle_units(aoa.geometric_pdoa(theta, HALF_WAVE)))
+            expected = budget if ant_sel else -budget
+            assert abs(bias - expected) <= 16, (ant_sel, degrees, bias)
