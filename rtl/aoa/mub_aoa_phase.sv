@@ -48,7 +48,7 @@ module mub_aoa_phase
   localparam int SQ_LO_W = 8;
   localparam int RAD_W = 32;
   localparam int ROOT_W = 16;
-  localparam logic [RAD_W-1:0] RAD_ONE = RAD_W'(1) << 30;
+  localparam logic [RAD_W-1:0] RAD_ONE = RAD_W'(1) << (2 * SINE_SHIFT);
 
   // Phasor of the calibration run, 2^14 turned by raw
   localparam logic signed [CORDIC_W-1:0] PHASOR_LEN = CORDIC_W'(1) << 14;

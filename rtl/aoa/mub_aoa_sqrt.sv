@@ -31,8 +31,8 @@ module mub_aoa_sqrt #(
   logic [ REM_W+1:0] rem_left;
   logic              fits;
 
-  // The remainder stays at most twice the root, which the top bits of the
-  // shifted one cannot exceed, so they are dropped
+  // The remainder never exceeds twice the root, so the top two bits of the
+  // next one are always zero and are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ REM_W+1:0] rem_next;
   /* verilator lint_on UNUSEDSIGNAL */
