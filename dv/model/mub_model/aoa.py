@@ -274,6 +274,23 @@ def lag_fields(correlation_ref, correlation_other, energy_other, peak_lag, ant_s
                                        first_lag))
 
 
+def receive_lags(samples, sfd_index, chips, n_seg, ant_sel, aoa_frame, thresh, floor):
+    """STS result of instance R and the lag fields of one received STS frame.
+
+    Returns (StsResult, LagFields, (E_R, E_O)) from the correlations of the
+    two segment sets of the frame.
+    """
+    from .rx_float import STS_LAGS, sts_correlate, sts_first_path
+
+    ref_mask, other_mask = segment_masks(n_seg, aoa_frame)
+    ref, ref_energy = sts_correlate(samples, sfd_index, chips, n_seg, ref_mask)
+    other, other_energy = sts_correlate(samples, sfd_index, chips, n_seg, other_mask)
+    result = sts_first_path(ref, ref_energy, thresh, floor)
+    fields = lag_fields(ref, other, other_energy, result.peak_lag, ant_sel, thresh,
+                        int(STS_LAGS[0]))
+    return result, fields, (ref_energy, other_energy)
+
+
 # ------------------------------------------------------------------------------
 # Calibration run
 # ------------------------------------------------------------------------------

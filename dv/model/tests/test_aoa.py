@@ -172,6 +172,18 @@ def test_magnitudes():
     assert aoa.magnitude(complex(-(1 << 21), -(1 << 21))) == ((1 << 21) + 3 * (1 << 18)) >> 6
 
 
+def test_ranges_stated_by_the_specification():
+    # the largest correlator value, 254 x 8,192 per rail, gives M = 2,861,056
+    top = 254 * 8192
+    assert (top + 3 * top // 8) == 2861056 and aoa.magnitude((top, -top)) == 2861056 >> 6
+    # sums of 256 phasors stay within 256 x 26,985, and X C stays under 2^48
+    largest = aoa.calibrate([0] * 256, 8)
+    assert abs(largest.sum_re) <= 6908160 and largest.magnitude * aoa.COHERENCE_SCALE < 2 ** 48
+    assert aoa.fits(6908160, aoa.CAL_SUM_BITS)
+    # c15 runs from 255 to 32,768
+    assert aoa.cosine(0) == 32768 and aoa.cosine(aoa.SINE_LIMIT) == 255
+
+
 def test_coherence_formula():
     # C = round(2^24 / G2) with G2 the product of (1 + 2^-2i)
     gain_squared = math.prod(1.0 + 2.0 ** (-2 * i) for i in range(16))
@@ -498,6 +510,25 @@ def correlate_ports(stream, sfd, frame, ant_sel):
     result = sts_first_path(ref, ref_energy)
     assert result.found
     return result, other, other_energy, aoa.lag_values(ref, other, result.peak_lag, ant_sel)
+
+
+def test_receive_lags_of_a_recorded_frame():
+    frame = transmit_sts(KEY, 17, 16, 4)
+    rng = np.random.default_rng(3)
+    stream, sfd = aoa_frame_record(frame, math.radians(20), 1, snr_db=-5.0, rng=rng, scale=3.0)
+    result, fields, (ref_energy, other_energy) = aoa.receive_lags(stream, sfd, frame.chips, 4, 1,
+                                                                  True, 128, 4)
+    expected = correlate_ports(stream, sfd, frame, 1)
+    assert result.peak_lag == expected[0].peak_lag and other_energy == expected[2]
+    assert fields.path and fields.other_ok
+    assert (complex(*fields.port0), complex(*fields.port1)) == expected[3]
+    # an ordinary STS frame leaves instance O empty
+    _, plain, energies = aoa.receive_lags(stream, sfd, frame.chips, 4, 1, False, 128, 4)
+    assert plain.path and not plain.other_ok and energies[1] == 0
+    # the wrong chips find no path and give zero fields
+    wrong = transmit_sts(KEY, 18, 16, 4).chips
+    missed, empty, _ = aoa.receive_lags(stream, sfd, wrong, 4, 1, True, 128, 4)
+    assert not missed.found and empty == aoa.LagFields()
 
 
 # ------------------------------------------------------------------------------
