@@ -432,7 +432,7 @@ clocks after that sample when the timestamp is on time.
 -------------
 
 The unit alone was synthesized by make synth-aoa on the RTL of commit
-3355f1e with two synthesis threads, with the constraints and timing of
+cbfdba6 with two synthesis threads, with the constraints and timing of
 the other units (Mirabilite-UWB synthesis and timing, section 5). The
 results are given in the following table.
 
