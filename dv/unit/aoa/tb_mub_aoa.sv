@@ -386,6 +386,25 @@ module tb_mub_aoa;
     end
   endtask
 
+  // A second result while one is held breaks the unit's input contract, which
+  // its assertion must report
+  task automatic overlap();
+    cfg.sts_mode   <= 1'b1;
+    cfg.aoa_mode   <= 1'b1;
+    cfg.sts_seg    <= 2'd1;
+    tl.frame_start <= 1'b1;
+    @(posedge clk);
+    tl.frame_start <= 1'b0;
+    results = 0;
+    for (int rel = 0; rel < LATENCY + 10; rel++) begin
+      sts_res.valid <= rel == 0 || rel == 10;
+      lag.valid     <= rel == 0 || rel == 10;
+      @(posedge clk);
+    end
+    check_eq("results", results, 1);
+    check_eq("latency of the first result", res_cycle - sts_cycle + 10, LATENCY);
+  endtask
+
   // ===========================================================================
   // Antenna swap
   // ===========================================================================
@@ -554,6 +573,8 @@ module tb_mub_aoa;
       end
 
       "switch": run_switch();
+
+      "overlap": overlap();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
