@@ -5,5 +5,6 @@
 -F cir/cir.f
 -F fp/fp.f
 -F rake/rake.f
+-F aoa/aoa.f
 -F rx/rx.f
 top/mub_top.sv

@@ -4,15 +4,18 @@
 
 module mub_sts_corr
   import mub_pkg::*;
-(
+#(
+    parameter int TAP_SLOT = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Frame control
-    input logic              i_clear,
-    input logic              i_start,
-    input logic [SIDX_W-1:0] i_sfd_idx,
-    input logic [       1:0] i_seg,
+    input logic                   i_clear,
+    input logic                   i_start,
+    input logic [     SIDX_W-1:0] i_sfd_idx,
+    input logic [            1:0] i_seg,
+    input logic [STS_SEG_MAX-1:0] i_mask,
 
     // Samples and their index
     input mub_smp_s i_smp,
@@ -28,7 +31,8 @@ module mub_sts_corr
     output logic        [STS_ENERGY_W-1:0] o_energy,
     input  logic                           i_rotate,
     output logic signed [   STS_ACC_W-1:0] o_head_re,
-    output logic signed [   STS_ACC_W-1:0] o_head_im
+    output logic signed [   STS_ACC_W-1:0] o_head_im,
+    output cplx22_t                        o_tap
 );
 
   // ===========================================================================
@@ -67,20 +71,21 @@ module mub_sts_corr
   // ===========================================================================
   // Frame state
   // ===========================================================================
-  corr_e                    state_r;
-  logic        [SIDX_W-1:0] base_r;
-  logic        [SIDX_W-1:0] last_r;
-  logic        [       1:0] last_seg_r;
-  logic signed [ POS_W-1:0] pos_r;
-  logic        [       2:0] seg_r;
-  logic                     hold_r;
-  logic        [SIDX_W-1:0] lead_diff;
-  logic        [SIDX_W-1:0] last_diff;
-  logic        [SIDX_W-1:0] last_nxt;
-  logic                     run_begin;
-  logic                     run_end;
-  logic                     win_empty;
-  logic        [       1:0] done_r;
+  corr_e                         state_r;
+  logic        [     SIDX_W-1:0] base_r;
+  logic        [     SIDX_W-1:0] last_r;
+  logic        [            1:0] last_seg_r;
+  logic        [STS_SEG_MAX-1:0] mask_r;
+  logic signed [      POS_W-1:0] pos_r;
+  logic        [            2:0] seg_r;
+  logic                          hold_r;
+  logic        [     SIDX_W-1:0] lead_diff;
+  logic        [     SIDX_W-1:0] last_diff;
+  logic        [     SIDX_W-1:0] last_nxt;
+  logic                          run_begin;
+  logic                          run_end;
+  logic                          win_empty;
+  logic        [            1:0] done_r;
 
   always_comb begin
     case (i_seg)
@@ -130,6 +135,7 @@ module mub_sts_corr
       base_r     <= '0;
       last_r     <= '0;
       last_seg_r <= '0;
+      mask_r     <= '0;
       pos_r      <= '0;
       seg_r      <= '0;
     end else begin
@@ -137,6 +143,7 @@ module mub_sts_corr
         base_r     <= i_sfd_idx + SIDX_W'(LEAD);
         last_r     <= last_nxt;
         last_seg_r <= (i_seg == 2'd0) ? 2'd0 : (i_seg == 2'd1) ? 2'd1 : 2'd3;
+        mask_r     <= i_mask;
       end
       if (run_begin) begin
         pos_r <= POS_W'(signed'(lead_diff[POS_W-1:0])) - POS_W'(LANES - 1);
@@ -163,6 +170,8 @@ module mub_sts_corr
   logic [LANES-1:0] new_first;
   logic [LANES-1:0] new_neg;
   logic [LANES-1:0] pair_in;
+  logic [LANES-1:0] lane_on;
+  logic [LANES-1:0] seg_first;
   logic [      1:0] take;
 
   always_comb begin
@@ -181,9 +190,11 @@ module mub_sts_corr
       new_en[lane] = (state_r == C_RUN) && (lane_pos >= 0) && (lane_pos < POS_W'(CHIP_SAMPLES))
                    && (lane_seg <= {1'b0, last_seg_r});
       new_first[lane] = new_en[lane] && !lane_pos[0];
+      lane_on[lane] = mask_r[lane_seg[1:0]];
+      seg_first[lane] = new_en[lane] && (lane_pos == 0);
       pair_in[lane]   = ((state_r == C_RUN) || (state_r == C_DRAIN))
                       && (lane_pos >= POS_W'(1)) && (lane_pos <= POS_W'(PAIR_END_LAST))
-                      && (lane_seg <= {1'b0, last_seg_r});
+                      && (lane_seg <= {1'b0, last_seg_r}) && lane_on[lane];
       if (new_first[lane]) begin
         new_neg[lane] = (take == 2'd0) ? i_chip[0] : i_chip[1];
         take          = take + 2'd1;
@@ -201,6 +212,8 @@ module mub_sts_corr
   // ===========================================================================
   logic   [  WIN-1:0] win_en_r;
   logic   [  WIN-1:0] win_neg_r;
+  logic               win_on_r;
+  logic   [  WIN-1:0] win_sum_en;
   logic   [LANES-1:0] pair_in_r;
   logic               pair_odd_r;
   cplx8_t [LANES-1:0] smp_r;
@@ -209,6 +222,7 @@ module mub_sts_corr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start) begin
       win_en_r   <= '0;
+      win_on_r   <= 1'b0;
       pair_in_r  <= '0;
       pair_odd_r <= 1'b0;
       hold_r     <= 1'b0;
@@ -216,6 +230,7 @@ module mub_sts_corr
       for (int lane = 0; lane < LANES; lane++) begin
         win_en_r[LANES-1-lane] <= new_en[lane];
       end
+      if (new_en != '0) win_on_r <= (new_en & lane_on) != '0;
       win_en_r[WIN-1:LANES] <= win_en_r[WIN-1-LANES:0];
       pair_in_r             <= pair_in;
       pair_odd_r            <= !pos_r[0];
@@ -232,7 +247,13 @@ module mub_sts_corr
     smp_prev_r             <= smp_r[LANES-1];
   end
 
-  assign win_empty = (win_en_r == '0);
+  assign win_empty  = (win_en_r == '0);
+
+  // Segment mask. Every enabled position in the window belongs to one
+  // segment, because the gap between segments is longer than the window, so
+  // the flag of the newest one gates them all. The window itself and the
+  // takes never depend on the mask.
+  assign win_sum_en = win_on_r ? win_en_r : '0;
 
   // ===========================================================================
   // Lag sums and accumulators
@@ -250,7 +271,7 @@ module mub_sts_corr
       sum_re = '0;
       sum_im = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (win_en_r[LANES-1-lane+lag]) begin
+        if (win_sum_en[LANES-1-lane+lag]) begin
           if (win_neg_r[LANES-1-lane+lag]) begin
             sum_re = sum_re - SUM_W'(smp_r[lane].re);
             sum_im = sum_im - SUM_W'(smp_r[lane].im);
@@ -289,6 +310,8 @@ module mub_sts_corr
 
   assign o_head_re = acc_re_r[0];
   assign o_head_im = acc_im_r[0];
+  assign o_tap.re  = acc_re_r[TAP_SLOT];
+  assign o_tap.im  = acc_im_r[TAP_SLOT];
 
   // ===========================================================================
   // Energy of both pair parities
@@ -373,6 +396,9 @@ module mub_sts_corr
 
   rotate_when_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rotate |-> (state_r == C_IDLE));
+
+  window_one_segment_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (seg_first != '0) |-> win_empty);
 
   pairs_have_samples_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pair_in != '0) |-> i_smp.valid);

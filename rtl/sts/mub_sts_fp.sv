@@ -19,20 +19,27 @@ module mub_sts_fp
     output logic                           o_rotate,
     input  logic signed [   STS_ACC_W-1:0] i_head_re,
     input  logic signed [   STS_ACC_W-1:0] i_head_im,
+    output logic                           o_peak_take,
+
+    // Other port's correlator: its energy and its lag at the peak
+    input logic    [STS_ENERGY_W-1:0] i_other_energy,
+    input cplx22_t                    i_other,
 
     // Frame values, held from tl.sfd to the result
-    input logic                        i_ok,
-    input logic        [   SIDX_W-1:0] i_sfd_idx,
-    input logic signed [  DRIFT_W-1:0] i_drift,
-    input logic        [          1:0] i_seg,
-    input logic        [         15:0] i_ant_delay,
-    input logic        [STS_CTR_W-1:0] i_ctr,
-    input logic                        i_ts_seen,
-    input logic        [   TIME_W-1:0] i_ts,
-    input logic                        i_ts_invalid,
-    input logic        [         15:0] i_fp_offset,
+    input logic                          i_ok,
+    input logic        [     SIDX_W-1:0] i_sfd_idx,
+    input logic signed [    DRIFT_W-1:0] i_drift,
+    input logic        [STS_SEG_MAX-1:0] i_mask,
+    input logic        [           15:0] i_ant_delay,
+    input logic        [  STS_CTR_W-1:0] i_ctr,
+    input logic                          i_ts_seen,
+    input logic        [     TIME_W-1:0] i_ts,
+    input logic                          i_ts_invalid,
+    input logic        [           15:0] i_fp_offset,
 
-    output mub_sts_res_s o_res
+    output mub_sts_res_s o_res,
+    output logic         o_path,
+    output logic         o_other_ok
 );
 
   // ===========================================================================
@@ -61,10 +68,13 @@ module mub_sts_fp
   localparam logic signed [STS_DIFF_W-1:0] DIFF_MAX = {1'b0, {(STS_DIFF_W - 1) {1'b1}}};
   localparam logic signed [STS_DIFF_W-1:0] DIFF_MIN = -DIFF_MAX;
 
-  // Drift motion to the mean chip time, 2^-36 sample per sample to 1/64 sample
+  // Drift motion to the mean chip time, 2^-36 sample per sample to 1/64
+  // sample, by the segments of the mask. Segments 0 and 3 alone have the mean
+  // of all four.
   localparam logic [15:0] DRIFT_K1 = 16'd6143;
   localparam logic [15:0] DRIFT_K2 = 16'd11263;
   localparam logic [15:0] DRIFT_K4 = 16'd21503;
+  localparam logic [15:0] DRIFT_K_SEG1 = 16'd16383;
   localparam int DRIFT_SHIFT = 31;
 
   typedef enum logic [3:0] {
@@ -88,17 +98,23 @@ module mub_sts_fp
   // ===========================================================================
   mub_sts_ctrl_s                    ctrl_r;
   logic          [STS_ENERGY_W-1:0] energy_r;
+  logic          [STS_ENERGY_W-1:0] energy_other_r;
   logic          [       THR_W-1:0] thr_r;
+  logic                             other_turn;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctrl_r   <= '0;
-      energy_r <= '0;
-      thr_r    <= '0;
+      ctrl_r         <= '0;
+      energy_r       <= '0;
+      energy_other_r <= '0;
+      thr_r          <= '0;
     end else begin
       if (i_last) ctrl_r <= i_ctrl;
-      if (i_done) energy_r <= (i_energy == '0) ? STS_ENERGY_W'(1) : i_energy;
-      thr_r <= THR_W'(ctrl_r.thresh) * THR_W'(energy_r);
+      if (i_done) begin
+        energy_r       <= (i_energy == '0) ? STS_ENERGY_W'(1) : i_energy;
+        energy_other_r <= (i_other_energy == '0) ? STS_ENERGY_W'(1) : i_other_energy;
+      end
+      thr_r <= THR_W'(ctrl_r.thresh) * THR_W'(other_turn ? energy_other_r : energy_r);
     end
   end
 
@@ -108,7 +124,15 @@ module mub_sts_fp
   logic [SLOT_W-1:0] rot_cnt_r;
   logic              pass2_r;
 
-  assign o_rotate = (state_r == F_PASS1) || (state_r == F_PASS2);
+  logic              read;
+
+  // The ring turns on through the search, so that the peak lag sits at a
+  // fixed slot, four behind the head, in the clock in which it is settled.
+  // After the search the power pipeline and the threshold take the other
+  // port's lag at the peak.
+  assign read       = (state_r == F_PASS1) || (state_r == F_PASS2);
+  assign o_rotate   = read || (state_r == F_SEARCH);
+  assign other_turn = pass2_r && !o_rotate;
 
   // ---------------------------------------------------------------------------
   // Power and magnitude pipeline
@@ -173,13 +197,13 @@ module mub_sts_fp
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= o_rotate;
+      s1_valid_r <= read;
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
     end
     s1_slot_r <= rot_cnt_r;
-    s1_re_r <= magnitude(i_head_re);
-    s1_im_r <= magnitude(i_head_im);
+    s1_re_r <= magnitude(o_rotate ? i_head_re : i_other.re);
+    s1_im_r <= magnitude(o_rotate ? i_head_im : i_other.im);
     s2_slot_r <= s1_slot_r;
     s2_mag_r <= AMP_W'(rail_max) + AMP_W'(min_part);
     s2_hh_r <= hh_nxt;
@@ -199,9 +223,11 @@ module mub_sts_fp
   // ---------------------------------------------------------------------------
   logic [STS_POW_W-1:0] pmax_r;
   logic [STS_POW_W-1:0] floor_r;
+  logic                 over_thr;
   logic                 over;
 
-  assign over = ({s3_pow_r, 3'b000} > (STS_POW_W + 3)'(thr_r)) && (s3_pow_r >= floor_r);
+  assign over_thr = {s3_pow_r, 3'b000} > (STS_POW_W + 3)'(thr_r);
+  assign over     = over_thr && (s3_pow_r >= floor_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_done) begin
@@ -229,8 +255,14 @@ module mub_sts_fp
   logic [    AMP_W-1:0] centre_r;
   logic [    AMP_W-1:0] after_r;
   logic                 search;
+  logic                 settle;
 
   assign search = s3_valid_r && pass2_r;
+
+  // A first path on the last lag takes the second-last as its peak
+  assign settle = (found_r && !settled_r && ((prev_pow_r >= s3_pow_r) || (s3_slot_r == SLOT_LAST)))
+                || (!found_r && over && (s3_slot_r == SLOT_LAST));
+  assign o_peak_take = search && settle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_done) begin
@@ -251,9 +283,7 @@ module mub_sts_fp
       if (!found_r && over) begin
         found_r <= 1'b1;
       end
-      // A first path on the last lag takes the second-last as its peak
-      if ((found_r && !settled_r && ((prev_pow_r >= s3_pow_r) || (s3_slot_r == SLOT_LAST)))
-          || (!found_r && over && (s3_slot_r == SLOT_LAST))) begin
+      if (settle) begin
         settled_r  <= 1'b1;
         peak_r     <= s3_slot_r - 1'b1;
         peak_pow_r <= prev_pow_r;
@@ -282,8 +312,7 @@ module mub_sts_fp
   logic signed [       LOG_W:0] log_diff;
 
   assign log_diff = signed'({1'b0, log_peak_r}) - signed'({1'b0, log_energy_r});
-  assign quality  = log_diff[LOG_W] ? '0
-                  : (log_diff > (LOG_W + 1)'(255)) ? '1 : STS_QUAL_W'(log_diff);
+  assign quality  = log_diff[LOG_W] ? '0 : STS_QUAL_W'(log_diff);
 
   // ---------------------------------------------------------------------------
   // Three-point fit, one quotient bit per clock
@@ -325,9 +354,10 @@ module mub_sts_fp
   logic signed [  PROD_W-1:0] drift_round;
 
   always_comb begin
-    case (i_seg)
-      2'd0:    drift_k = DRIFT_K1;
-      2'd1:    drift_k = DRIFT_K2;
+    case (i_mask)
+      4'b0001: drift_k = DRIFT_K1;
+      4'b0011: drift_k = DRIFT_K2;
+      4'b0010: drift_k = DRIFT_K_SEG1;
       default: drift_k = DRIFT_K4;
     endcase
   end
@@ -369,6 +399,8 @@ module mub_sts_fp
       rot_cnt_r    <= '0;
       pass2_r      <= 1'b0;
       o_res        <= '0;
+      o_path       <= 1'b0;
+      o_other_ok   <= 1'b0;
       u_neg_r      <= 1'b0;
       frac_zero_r  <= 1'b1;
       frac_full_r  <= 1'b0;
@@ -463,6 +495,8 @@ module mub_sts_fp
           o_res.ctr     <= i_ctr;
           o_res.diff    <= (i_ok && found_path) ? diff_r : '0;
           o_res.quality <= (i_ok && found_path) ? quality : '0;
+          o_path        <= found_path;
+          o_other_ok    <= found_path && over_thr;
         end
 
         default: state_r <= F_IDLE;
@@ -489,6 +523,20 @@ module mub_sts_fp
 
   done_when_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> (state_r == F_IDLE));
+
+  mask_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done |-> i_mask inside {4'b0001, 4'b0011, 4'b0010, 4'b1111, 4'b1001});
+
+  // The lag sums 2048 N pair sums whose squares are part of E, so the
+  // quality stays under 106 and needs no upper limit
+  quality_in_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == F_RESULT) |-> log_diff[LOG_W] || (log_diff[LOG_W-1:STS_QUAL_W] == '0));
+
+  other_after_search_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == F_RESULT) |-> !s1_valid_r && !s2_valid_r && !s3_valid_r);
 
   peak_from_first_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res.valid && found_path |-> settled_r);

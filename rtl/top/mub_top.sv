@@ -71,11 +71,18 @@ module mub_top
   mub_rxhdr_s                 rxhdr;
   mub_cir_req_s               cir_req;
   mub_cir_rsp_s               cir_rsp;
+  mub_sts_res_s               sts_check;
+  mub_aoa_lag_s               sts_lag;
   mub_sts_res_s               sts_res;
   mub_rx_sts_s                rx_sts;
   mub_sts_key_s               sts_tx;
   mub_sts_key_s               sts_rx;
   mub_sts_ctrl_s              sts_ctrl;
+  mub_aoa_ctrl_s              aoa_ctrl;
+  mub_aoa_cal_s               aoa_cal;
+  mub_aoa_res_s               aoa_res;
+  mub_aoa_res_s               rx_aoa;
+  logic                       ant_swap;
 
   // ===========================================================================
   // Host
@@ -108,6 +115,10 @@ module mub_top
       .o_sts_ctrl(sts_ctrl),
       .i_sts_res (sts_res),
       .i_rx_sts  (rx_sts),
+      .o_aoa_ctrl(aoa_ctrl),
+      .i_aoa_cal (aoa_cal),
+      .i_ant_swap(ant_swap),
+      .i_rx_aoa  (rx_aoa),
       .o_cir_req (cir_req),
       .i_cir_rsp (cir_rsp),
       .o_ant_sel (o_ant_sel),
@@ -204,7 +215,24 @@ module mub_top
       .i_smp     (smp),
       .i_tl      (tl),
       .i_ts      (ts),
-      .o_res     (sts_res)
+      .o_res     (sts_check),
+      .o_lag     (sts_lag)
+  );
+
+  mub_aoa u_aoa (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_cfg     (cfg),
+      .i_rx_cmd  (rx_cmd),
+      .i_tl      (tl),
+      .i_smp     (smp),
+      .i_ctrl    (aoa_ctrl),
+      .i_sts_res (sts_check),
+      .i_lag     (sts_lag),
+      .o_res     (sts_res),
+      .o_aoa     (aoa_res),
+      .o_cal     (aoa_cal),
+      .o_ant_swap(ant_swap)
   );
 
   mub_rake u_rake (
@@ -230,9 +258,11 @@ module mub_top
       .i_sym      (sym),
       .i_sts_ctr  (sts_rx.v[STS_CTR_W-1:0]),
       .i_sts_res  (sts_res),
+      .i_aoa      (aoa_res),
       .o_rxhdr    (rxhdr),
       .o_evt      (rx_evt),
       .o_sts      (rx_sts),
+      .o_aoa      (rx_aoa),
       .o_rx_tvalid(o_rx_tvalid),
       .i_rx_tready(i_rx_tready),
       .o_rx_tdata (o_rx_tdata),

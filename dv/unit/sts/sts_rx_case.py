@@ -9,7 +9,9 @@ result.txt. This script draws the frame's settings from the seed (index
 shift, lane phase, drift, antenna delay, the RX timestamp and the pass rule),
 runs the model's receiver on the recorded samples with the chips the
 receiver will use, and writes case.txt (key=value, decimal, with key and v
-as 32 hex digits) and expect.txt (one line per lag: re and im of A[t]).
+as 32 hex digits), expect.txt (one line per lag: re and im of A[t] of the
+segments on the frame's port) and expect_other.txt (the same for the
+segments on the other port, all zero unless the frame is an AoA frame).
 With --wrong-key the receiver's key differs from the sender's in one bit.
 With --null-pairs samples.txt is rewritten so that the two samples of every
 chip cancel at lag zero (+40 c, -40 c), which leaves every lag-zero pair
@@ -24,9 +26,19 @@ so every pair sum at lag zero holds only noise and those of the odd lags
 are large. --gap-energy puts random samples only into the 56 samples
 before each segment's chips, which only the early lags read. --silent
 sets every sample to zero, so that E is zero.
+
+--aoa makes the frame an AoA frame, whose segments the receiver splits
+between its two antenna ports. With --theta the frame is recorded again
+through both ports of the model's two-port channel, for a path from that
+angle, behind the receiver's antenna switch, at --snr per sample.
+--other-noise replaces every segment on the other port by noise, as from
+an antenna that receives nothing, and --other-gain scales those segments,
+noise included, by a gain in dB. --sfd-shift N places the receiver's SFD
+reference N samples ahead of the path, so that the path lies at lag +N.
 """
 
 import argparse
+import math
 import sys
 from pathlib import Path
 
@@ -34,8 +46,9 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from mub_model import sts  # noqa: E402
-from mub_model.channel import add_noise, analog_receive  # noqa: E402
+from mub_model import aoa, framing, sts  # noqa: E402
+from mub_model.channel import (AoaPath, add_noise, analog_receive, switch_ports,  # noqa: E402
+                               switch_schedule, two_port_receive)
 from mub_model.rx_float import Finger  # noqa: E402
 from mub_model.tx import transmit_sts  # noqa: E402
 from mub_model.rx_float import (TIME_MOD, sts_check, sts_chip_indices,  # noqa: E402
@@ -57,6 +70,13 @@ RECORD_LEAD = 64
 ADC_GAIN = 0.8
 ADC_LIMIT = 31
 RAIL_UNITS = 4
+
+# Two-port recording: half-wave spacing, and the switch's delay from the
+# swap request to the first sample of the new port and its settling time
+HALF_WAVE = 0.5
+SWITCH_LATENCY = 24
+SWITCH_SETTLE = 200
+OTHER_NOISE_LEVEL = 20
 
 
 def read_pairs(path):
@@ -85,6 +105,49 @@ def two_path_record(frame, key, v, n_seg, early, early_db, snr_db, rng):
     rails = [RAIL_UNITS * np.clip(np.rint(ADC_GAIN * part), -ADC_LIMIT - 1, ADC_LIMIT)
              for part in (received.real, received.imag)]
     return rails[0] + 1j * rails[1]
+
+
+def two_port_record(frame, key, v, n_seg, sfd_index, theta, ant_sel, snr_db, rng):
+    """The AoA frame through both ports and the receiver's antenna switch, with noise."""
+    sent = transmit_sts(key, v, frame["n_rep"], n_seg)
+    path = AoaPath(frame["delay"] / 1000.0, np.exp(1j * rng.uniform(0, 2 * np.pi)),
+                   math.radians(theta))
+    rf_phases = tuple(rng.uniform(0, 2 * np.pi, 2))
+    port0, port1 = two_port_receive(np.concatenate([np.zeros(RECORD_LEAD), sent.samples]),
+                                    [path], HALF_WAVE, rf_phases=rf_phases)
+    ports = switch_schedule(len(port0), sfd_index, n_seg, ant_sel,
+                            aoa.segment_ports(n_seg, True, ant_sel), latency=SWITCH_LATENCY)
+    received = switch_ports(port0, port1, ports, settle=SWITCH_SETTLE)
+    if snr_db is not None:
+        received = add_noise(received, 100.0 / 10.0 ** (snr_db / 10.0), rng)
+    rails = [RAIL_UNITS * np.clip(np.rint(ADC_GAIN * part), -ADC_LIMIT - 1, ADC_LIMIT)
+             for part in (received.real, received.imag)]
+    return rails[0] + 1j * rails[1]
+
+
+def other_noise_record(samples, sfd_index, n_seg, other_mask, rng):
+    """Noise alone in every segment slot of the other port, gap included."""
+    samples = samples.copy()
+    for segment in range(n_seg):
+        if (other_mask >> segment) & 1:
+            first = sfd_index + framing.STS_SEGMENT_SAMPLES * segment
+            span = slice(first, first + framing.STS_SEGMENT_SAMPLES)
+            count = len(samples[span])
+            noise = OTHER_NOISE_LEVEL * (rng.standard_normal(count)
+                                         + 1j * rng.standard_normal(count))
+            samples[span] = rail_samples(noise)
+    return samples
+
+
+def other_gain_record(samples, sfd_index, n_seg, other_mask, gain_db):
+    """Every segment slot of the other port, gap included, scaled by a gain."""
+    samples = samples.copy()
+    for segment in range(n_seg):
+        if (other_mask >> segment) & 1:
+            first = sfd_index + framing.STS_SEGMENT_SAMPLES * segment
+            span = slice(first, first + framing.STS_SEGMENT_SAMPLES)
+            samples[span] = rail_samples(10 ** (gain_db / 20) * samples[span])
+    return samples
 
 
 def rail_samples(values):
@@ -138,7 +201,17 @@ def parse_arguments(argv):
     parser.add_argument("--silent", action="store_true")
     parser.add_argument("--early", type=float, help="early path, samples ahead")
     parser.add_argument("--early-db", type=float, default=-6.0, help="early path level")
-    parser.add_argument("--snr", type=float, help="with --early: SNR per sample in dB")
+    parser.add_argument("--snr", type=float, help="with --early or --theta: SNR per sample in dB")
+    parser.add_argument("--aoa", action="store_true", help="an AoA frame")
+    parser.add_argument("--ant-sel", type=int, choices=(0, 1),
+                        help="the frame's port, drawn from the antenna delay when not given")
+    parser.add_argument("--theta", type=float, help="with --aoa: path angle in degrees")
+    parser.add_argument("--other-noise", action="store_true",
+                        help="with --aoa: noise alone on the other port")
+    parser.add_argument("--other-gain", type=float,
+                        help="with --aoa: gain of the other port's segments in dB")
+    parser.add_argument("--sfd-shift", type=int, default=0,
+                        help="receiver's SFD reference this many samples ahead of the path")
     return parser.parse_args(argv)
 
 
@@ -154,7 +227,14 @@ def main(argv=None):
 
     rows = [line.split() for line in (args.vec / "samples.txt").read_text().splitlines()]
     samples = np.array([int(a) + 1j * int(b) for a, b in rows])
-    sfd_model = frame["sfd_idx"] - frame["first_idx"]
+    sfd_idx = frame["sfd_idx"] - args.sfd_shift
+    sfd_model = sfd_idx - frame["first_idx"]
+    ref_mask, other_mask = aoa.segment_masks(n_seg, args.aoa)
+    if (args.theta is not None or args.other_noise or args.other_gain is not None) \
+            and not args.aoa:
+        raise SystemExit("--theta, --other-noise and --other-gain need --aoa")
+    if args.theta is not None and args.ant_sel is None:
+        raise SystemExit("--theta needs --ant-sel")
 
     rx_key = key ^ (1 << int(rng.integers(0, 128))) if args.wrong_key else key
     chips = sts.chips(rx_key, v, n_seg)
@@ -178,17 +258,30 @@ def main(argv=None):
     if args.silent:
         samples = np.zeros(len(samples), dtype=np.complex128)
         write_samples(args.vec / "samples.txt", samples)
-    correlation, energy = sts_correlate(samples, sfd_model, chips, n_seg)
+    if args.theta is not None:
+        samples = two_port_record(frame, key, v, n_seg, sfd_model, args.theta, args.ant_sel,
+                                  args.snr, rng)
+        write_samples(args.vec / "samples.txt", samples)
+    if args.other_noise:
+        samples = other_noise_record(samples, sfd_model, n_seg, other_mask, rng)
+        write_samples(args.vec / "samples.txt", samples)
+    if args.other_gain is not None:
+        samples = other_gain_record(samples, sfd_model, n_seg, other_mask, args.other_gain)
+        write_samples(args.vec / "samples.txt", samples)
+    correlation, energy = sts_correlate(samples, sfd_model, chips, n_seg, ref_mask)
+    other, energy_other = sts_correlate(samples, sfd_model, chips, n_seg, other_mask)
     result = sts_first_path(correlation, energy, thresh, floor)
 
     shift = int(rng.integers(0, INDEX_MOD)) if args.shift is None else args.shift
     drift = int(rng.integers(-DRIFT_LIMIT, DRIFT_LIMIT + 1)) if args.drift is None else args.drift
     ant_delay = int(rng.integers(0, 1 << 16))
     fp_offset = int(rng.integers(0, FP_LIMIT + 1)) if args.fp_offset is None else args.fp_offset
-    sfd_port = (frame["sfd_idx"] + shift) % INDEX_MOD
+    sfd_port = (sfd_idx + shift) % INDEX_MOD
+    ant_sel = ant_delay % 2 if args.ant_sel is None else args.ant_sel
+    lag = aoa.lag_fields(correlation, other, energy_other, result.peak_lag, ant_sel, thresh)
 
     if result.found:
-        ts_sts = sts_time(sfd_port, result, drift, n_seg, ant_delay) % TIME_MOD
+        ts_sts = sts_time(sfd_port, result, drift, n_seg, ant_delay, ref_mask) % TIME_MOD
     else:
         ts_sts = int(rng.integers(0, TIME_MOD))
     ts = (ts_sts - args.offset) % TIME_MOD
@@ -197,17 +290,20 @@ def main(argv=None):
 
     values = dict(
         n_seg=n_seg, sts_seg=frame["sts_seg"], thresh=thresh, floor=floor,
-        first_idx=frame["first_idx"], sfd_idx=frame["sfd_idx"], samples=len(samples),
+        first_idx=frame["first_idx"], sfd_idx=sfd_idx, samples=len(samples),
         shift=shift, phase=int(rng.integers(0, 3)), drift=drift, ant_delay=ant_delay,
         ts=ts, ts_invalid=int(args.ts_invalid), fp_offset=fp_offset, tol=args.tol,
         min_qual=args.min_qual, ok=int(not args.not_ok),
         key=f"{rx_key:032x}", v=f"{v:032x}",
         energy=int(energy), found=int(result.found),
         peak_lag=result.peak_lag if result.found else 0, delta=result.fraction,
-        ts_sts=ts_sts, diff=check.diff, quality=check.quality, fail=int(check.fail))
+        ts_sts=ts_sts, diff=check.diff, quality=check.quality, fail=int(check.fail),
+        aoa=int(args.aoa), ant_sel=ant_sel, energy_other=int(energy_other),
+        lag_path=int(lag.path), other_ok=int(lag.other_ok), lag0_re=lag.port0[0],
+        lag0_im=lag.port0[1], lag1_re=lag.port1[0], lag1_im=lag.port1[1])
     (args.vec / "case.txt").write_text("".join(f"{k}={val}\n" for k, val in values.items()))
-    (args.vec / "expect.txt").write_text("".join(
-        f"{int(a.real)} {int(a.imag)}\n" for a in correlation))
+    for name, lags in (("expect.txt", correlation), ("expect_other.txt", other)):
+        (args.vec / name).write_text("".join(f"{int(a.real)} {int(a.imag)}\n" for a in lags))
     return 0
 
 

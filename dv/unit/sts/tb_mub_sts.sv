@@ -28,6 +28,7 @@ module tb_mub_sts;
   mub_tl_s       tl = '0;
   mub_ts_s       ts = '0;
   mub_sts_res_s  res;
+  mub_aoa_lag_s  lag;
 
   always #(CLK_HALF) clk = ~clk;
 
@@ -41,7 +42,8 @@ module tb_mub_sts;
       .i_smp     (smp),
       .i_tl      (tl),
       .i_ts      (ts),
-      .o_res     (res)
+      .o_res     (res),
+      .o_lag     (lag)
   );
 
   // ===========================================================================
@@ -89,6 +91,8 @@ module tb_mub_sts;
   int          smp_im[$];
   longint      want_re[STS_LAGS];
   longint      want_im[STS_LAGS];
+  longint      want_other_re[STS_LAGS];
+  longint      want_other_im[STS_LAGS];
 
   task automatic read_case();
     int    fd;
@@ -132,6 +136,17 @@ module tb_mub_sts;
     for (int lag = 0; lag < STS_LAGS; lag++) begin
       void'($fgets(line, fd));
       void'($sscanf(line, "%d %d", want_re[lag], want_im[lag]));
+    end
+    $fclose(fd);
+
+    fd = $fopen({vec, "/expect_other.txt"}, "r");
+    if (fd == 0) begin
+      fail("expect_other.txt missing");
+      finish_test();
+    end
+    for (int lag = 0; lag < STS_LAGS; lag++) begin
+      void'($fgets(line, fd));
+      void'($sscanf(line, "%d %d", want_other_re[lag], want_other_im[lag]));
     end
     $fclose(fd);
   endtask
@@ -186,6 +201,7 @@ module tb_mub_sts;
   longint res_cycle = -1;
   longint res_m = -1;
   mub_sts_res_s got;
+  mub_aoa_lag_s got_lag;
   bit     corr_checked = 0;
 
   always @(posedge clk) begin
@@ -193,9 +209,11 @@ module tb_mub_sts;
     if (rst_n && res.valid) begin
       results++;
       got       = res;
+      got_lag   = lag;
       res_cycle = cyc;
       res_m     = m_lane0;
     end
+    if (rst_n && (lag.valid != res.valid)) fail("lag values not in the clock of the result");
   end
 
   // The correlation and energy are exact, so every lag is compared bit for bit
@@ -204,12 +222,17 @@ module tb_mub_sts;
       corr_checked = 1;
       done_cycle   = cyc;
       for (int lag = 0; lag < STS_LAGS; lag++) begin
-        check_eq($sformatf("A[%0d] re", lag + STS_LAG_FIRST), dut.u_corr.acc_re_r[lag],
+        check_eq($sformatf("A[%0d] re", lag + STS_LAG_FIRST), dut.u_corr_ref.acc_re_r[lag],
                  want_re[lag]);
-        check_eq($sformatf("A[%0d] im", lag + STS_LAG_FIRST), dut.u_corr.acc_im_r[lag],
+        check_eq($sformatf("A[%0d] im", lag + STS_LAG_FIRST), dut.u_corr_ref.acc_im_r[lag],
                  want_im[lag]);
+        check_eq($sformatf("other A[%0d] re", lag + STS_LAG_FIRST),
+                 dut.u_corr_other.acc_re_r[lag], want_other_re[lag]);
+        check_eq($sformatf("other A[%0d] im", lag + STS_LAG_FIRST),
+                 dut.u_corr_other.acc_im_r[lag], want_other_im[lag]);
       end
-      check_eq("energy", dut.u_corr.o_energy, case_value("energy"));
+      check_eq("energy", dut.u_corr_ref.o_energy, case_value("energy"));
+      check_eq("other energy", dut.u_corr_other.o_energy, case_value("energy_other"));
     end
   end
 
@@ -232,7 +255,8 @@ module tb_mub_sts;
 
     cfg.sts_mode   = 1'b1;
     cfg.sts_seg    = 2'(case_value("sts_seg"));
-    cfg.ant_sel    = case_value("ant_delay") % 2;
+    cfg.aoa_mode   = case_value("aoa") != 0;
+    cfg.ant_sel    = case_value("ant_sel") != 0;
     cfg.ant_delay0 = cfg.ant_sel ? 16'h5a5a : 16'(case_value("ant_delay"));
     cfg.ant_delay1 = cfg.ant_sel ? 16'(case_value("ant_delay")) : 16'h5a5a;
     sts_key.ok     = case_value("ok") != 0;
@@ -287,6 +311,12 @@ module tb_mub_sts;
     check_eq("diff", got.diff, case_value("diff"));
     check_eq("quality", got.quality, case_value("quality"));
     check_eq("ctr", got.ctr, case_v[31:0]);
+    check_eq("lag path", got_lag.path, case_value("lag_path"));
+    check_eq("lag other_ok", got_lag.other_ok, case_value("other_ok"));
+    check_eq("lag port0 re", got_lag.port0.re, case_value("lag0_re"));
+    check_eq("lag port0 im", got_lag.port0.im, case_value("lag0_im"));
+    check_eq("lag port1 re", got_lag.port1.re, case_value("lag1_re"));
+    check_eq("lag port1 im", got_lag.port1.im, case_value("lag1_im"));
     if (case_value("found") != 0 && case_value("ok") != 0) begin
       check_eq("peak lag", longint'(dut.u_fp.peak_r) + STS_LAG_FIRST, case_value("peak_lag"));
       check_eq("fraction", dut.u_fp.frac, case_value("delta"));
@@ -345,6 +375,20 @@ module tb_mub_sts;
         at = sfd_m + STS_GAP_SAMPLES + longint'($urandom_range(STS_SEG_SAMPLES * n_seg - 1));
         run_frame(at, 0, 0);
         check_eq("results after an abort", results, 0);
+        corr_checked = 0;
+        last_cycle   = -1;
+        run_frame(-1, 0, 0);
+        check_result();
+      end
+
+      // An abort in the gap before a later segment, where no lag reads a
+      // sample, gives no result, and the same frame played again gives it
+      "abort_gap": begin
+        longint at;
+        at = sfd_m + STS_SEG_SAMPLES * longint'($urandom_range(n_seg - 1, 1))
+           + longint'($urandom_range(STS_GAP_SAMPLES - 64, 64));
+        run_frame(at, 0, 0);
+        check_eq("results after an abort between segments", results, 0);
         corr_checked = 0;
         last_cycle   = -1;
         run_frame(-1, 0, 0);
