@@ -514,8 +514,11 @@ The plan of the angle-of-arrival unit (interface specification, section
 5.12) was reviewed before its design work against the requirements, the
 released design and the secure-ranging unit. The reviewer worked the
 cases below from the documents, without simulation. Its findings are
-given in the following table. A row whose test does not exist yet says
-so.
+given in the following table. The tests named without a note passed at
+commit a7c829b in make test-sim (unit_aoa, host_aoa and rx_aoa) and in
+the reference model's pytest suite. A test marked "to be written" does
+not exist yet, and one marked "to be run" exists but has not run on the
+design with mub_aoa.
 
 .. list-table::
    :header-rows: 1
@@ -537,10 +540,12 @@ so.
        path. The two ports' signal paths must match within a quarter
        sample (interface specification, section 5.12.1), and ANT_DELAY
        does not correct the phase.
-     - test_noise_free_angle_from_the_correlations of the reference
-       model's test_aoa.py (both ports read at t_m). To be written:
-       sts_rx_aoa_seg2 and sts_rx_aoa_seg4 (lag values of both
-       instances at t_m against the model)
+     - test_port_delay_difference_loss and
+       test_noise_free_angle_from_the_correlations of the reference
+       model's test_aoa.py. To be written: sts_rx_aoa_* (lag values of
+       both instances at t_m against the model). To be run:
+       top_aoa_angles_n2, top_aoa_angles_n4 and their _port1 forms
+       (MAG1 against MAG0). No test has a cable delay between the ports
    * - A2
      - Port O is disconnected, or a jammer sends only during the O
        segments. Instance R passes, so the angle of noise is reported as
@@ -550,8 +555,11 @@ so.
        energy reference with the frame's STS_THRESH (other_ok).
        AOA_INVALID is set when it fails, and only valid frames count in
        a calibration run.
-     - to be written: sts_rx_aoa_other_silent, aoa_invalid,
-       top_aoa_other_silent
+     - aoa_random and aoa_edges (other_ok clear gives AOA_INVALID and
+       zero fields), aoa_cal_log2n (invalid frames between the counted
+       ones do not count). To be written:
+       sts_rx_aoa_* (other_ok against the model), top_aoa_other_port
+       (port O dead, STS passes, AOA_INVALID)
    * - A3
      - A frame that is not an AoA frame. Its STS result, delayed by one
        clock in the AoA unit, met an abort in the next clock and was
@@ -564,7 +572,10 @@ so.
        of the STS result follows the passed-on result, and an abort
        before it closes the frame as before the STS result (interface
        specification, sections 5.12.2 and 5.12.5).
-     - to be written: aoa_passthrough, host_aoa, top_aoa_abort
+     - aoa_random and aoa_edges (results of other frames in the same
+       clock, zero AoA fields), aoa_clear, rx_aoa. To be run:
+       top_aoa_commit, top_aoa_abort and the top_sts_* tests on the
+       design with mub_aoa
    * - A4
      - theta = +30 degrees. The plan gave port 1 a later delay and a
        leading phase, which contradict each other, so two channel models
@@ -575,7 +586,8 @@ so.
        phase leads, and both channel models follow it.
      - test_port_taps_follow_the_geometry and
        test_noise_free_angle_from_the_correlations of the reference
-       model's test_aoa.py. To be written: top_aoa_angles
+       model's test_aoa.py. To be run: top_aoa_angles_* (-60 to +60
+       degrees, both frame ports)
    * - A5
      - A calibration run of equal phases. COHERENCE divided the
        CORDIC's x output by the gain once instead of twice and read 421,
@@ -584,18 +596,20 @@ so.
      - COHERENCE = min(255, floor(X C / 2^(n + 30))) with C =
        6,186,701, which is 256 times the mean phasor's length (AoA unit
        description, section 5).
-     - test_coherence_formula and
+     - aoa_cal_log2n and aoa_cal_meet against the model,
+       test_coherence_formula and
        test_coherence_of_equal_and_spread_phases of the reference
-       model's test_aoa.py. To be written: aoa_cal_run against the
-       model
+       model's test_aoa.py. To be run: top_aoa_calibration
    * - A6
      - LOG2N = 12 wraps the 26-bit sums after 1,244 frames. A write of
        LOG2N during a run could leave the run waiting for a count it has
        passed, so BUSY never dropped.
      - Medium
      - LOG2N and LOAD are latched at START, and values 9 to 15 act as 8.
-     - test_calibration_run_states of the reference model's
-       test_aoa.py. To be written: aoa_cal_log2n, host_aoa
+     - aoa_cal_log2n, aoa_cal_meet (LOG2N and LOAD written in every clock
+       but the start), host_aoa (LOAD and LOG2N as written, 15
+       unclamped), test_calibration_run_states of the reference model's
+       test_aoa.py. To be run: top_aoa_regs
    * - A7
      - START in the clock of a frame's sum, START in the clock of a
        completion, a frame with no packet and a frame that began before
@@ -603,7 +617,11 @@ so.
      - Medium
      - A table of outcomes (interface specification, section 5.12.5).
        Results count by the clock in which they are passed on.
-     - to be written: aoa_cal_meet, host_aoa
+     - aoa_cal_meet (START in the computation, the output clock, between
+       completion and done and in the done clock), host_aoa (LOAD
+       against a write of AOA_CAL, DONE after START, a completion in the
+       START's access clock and in the cal_start clock). To be run:
+       top_aoa_calibration, top_aoa_regs
    * - A8
      - RX_AOA loaded straight from the AoA unit changed before RX_STS
        and for a frame with no packet, and could not show an aborted
@@ -613,7 +631,10 @@ so.
        host loads RX_AOA, RX_AOA_INFO and RX_STS together from the clock
        after rx_evt.frame_done. AOA_INVALID and AOA_CLIP are bits 25 and
        26 of RX_STS.
-     - to be written: host_aoa, top_aoa_regs
+     - host_aoa (the registers load in the clock after the packet, hold
+       without one, zero for other frames), rx_aoa (trailer fields, an
+       abort before and after the result, a close by the next SFD). To
+       be run: top_aoa_abort and every top_aoa_* test
    * - A9
      - The half-turn start negated a prescaled -2^30 into an overflow,
        a 180 degree error. The conjugation, the CORDIC width, the table,
@@ -623,11 +644,11 @@ so.
      - Port-numbered lag values with no conjugation, a prescale to 30
        bits, a 33-bit CORDIC with its table and rules, and c15 unsigned
        (AoA unit description, section 4).
-     - test_half_turn_after_prescale_fits_the_datapath,
+     - aoa_random, aoa_edges, aoa_clear and aoa_model_files, bit for bit
+       against the model, and the arithmetic tests of the reference
+       model's test_aoa.py (test_half_turn_after_prescale_fits_the_datapath,
        test_vectoring_cordic_hand_trace,
-       test_zero_vector_follows_the_iterations and the other
-       arithmetic tests of the reference model's test_aoa.py. To be
-       written: aoa_random_lags (bit-exact against the model)
+       test_zero_vector_follows_the_iterations and others)
    * - A10
      - Two segments with a residual carrier offset of 1.8 kHz. The
        5,120 samples between the O and R segments give up to 3.3
@@ -636,7 +657,10 @@ so.
      - Not cancelled by the design. The interface specification
        (section 5.12.1) states the budget and recommends four segments,
        whose pattern cancels the linear part.
-     - to be written: make target-aoa at N_seg 2 with both frame ports
+     - test_residual_carrier_offset of the reference model's test_aoa.py
+       (605 units of PDoA with the port's sign for two segments, none
+       for four). To be run: make target-aoa at N_seg 2 with both frame
+       ports
    * - A11
      - An ordinary STS frame. Instance O, idle, took no chips, and an
        assertion of equal takes would fire. A mask that gated the takes
@@ -656,7 +680,9 @@ so.
      - The host applies the swap only in RX_FRAME, so o_ant_sel is on
        the bank's port from the clock after the TX command's access
        clock.
-     - to be written: host_aoa, top_aoa_tx_abort
+     - host_aoa (the swap only in RX_FRAME, the bank's port in the clock
+       of tx_cmd.start, assertion a_tx_on_own_port). To be written:
+       top_aoa_tx_start
    * - A13
      - The way port O's lag is read was not given, and a third read-out
        would leave little margin to tl.release_fe.
@@ -666,7 +692,9 @@ so.
        result comes at most 249 clocks after the last needed sample,
        against about 339 to tl.release_fe (AoA unit description,
        section 6).
-     - to be written: sts_rx_aoa_seg4 (result before tl.release_fe)
+     - every frame test of unit_aoa (69 clocks exactly). To be written:
+       sts_rx_aoa_* (lag values in the clock of the STS result). To be
+       run: every top_aoa_* test, which needs the packet
    * - A14
      - The drift-correction K of a masked segment set, the quality bound
        and the miss rate of an AoA frame of two segments were not given.
@@ -675,5 +703,5 @@ so.
        N_R segments and the expected miss rate (sections 5.1, 5.3 and
        5.4).
      - test_drift_k_of_segment_sets of the reference model's
-       test_aoa.py. To be written: sts_rx_aoa_seg2 (K of segment 1
-       alone)
+       test_aoa.py. To be written: sts_rx_aoa_* (K of 16,383 and
+       21,503 through the drift)

@@ -243,8 +243,8 @@ For each port, with the 22-bit lag value (re, im),
    MAG = M >> 6
 
 which is the estimate of the STS unit description, section 5.2. MAG0
-comes from A_0 and MAG1 from A_1. M is at most 2,861,056, so MAG fits 16
-bits.
+comes from A_0 and MAG1 from A_1. For any 22-bit lag value M is at most
+2,883,584 (MAG 45,056), so MAG fits 16 bits.
 
 4.8 Validity and output
 -----------------------
@@ -337,10 +337,10 @@ sums and count are not otherwise changed by the clear.
 
 The STS result comes 149 or 150 clocks after the last sample that the
 correlator needs, later when the RX timestamp is late (STS unit
-description, section 6). With a timestamp on time, the passed-on
-result of an AoA frame therefore comes at most 249 clocks after that
-sample, well ahead of tl.release_fe, which comes about 339 clocks after
-it, so the frame is still open when its result reaches the back end.
+description, section 6), and tl.release_fe about 339 clocks after that
+sample. The passed-on result of an AoA frame comes well before
+tl.release_fe (section 8.2), so the frame is still open when its result
+reaches the back end.
 
 7 Geometry and sign
 ===================
