@@ -5,6 +5,8 @@
 import dataclasses
 import math
 
+from .rx_float import STS_LAGS, sts_correlate, sts_first_path
+
 # ------------------------------------------------------------------------------
 # Word lengths and constants
 # ------------------------------------------------------------------------------
@@ -280,8 +282,6 @@ def receive_lags(samples, sfd_index, chips, n_seg, ant_sel, aoa_frame, thresh, f
     Returns (StsResult, LagFields, (E_R, E_O)) from the correlations of the
     two segment sets of the frame.
     """
-    from .rx_float import STS_LAGS, sts_correlate, sts_first_path
-
     ref_mask, other_mask = segment_masks(n_seg, aoa_frame)
     ref, ref_energy = sts_correlate(samples, sfd_index, chips, n_seg, ref_mask)
     other, other_energy = sts_correlate(samples, sfd_index, chips, n_seg, other_mask)
