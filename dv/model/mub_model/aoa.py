@@ -374,7 +374,6 @@ def geometric_pdoa(theta, spacing_ratio):
 
 def float_angle(port0, port1, spacing_ratio, cal_radians=0.0):
     """theta in radians from the two lag values with float arithmetic."""
-    pdoa = math.remainder(math.atan2((port1 * complex(port0).conjugate()).imag,
-                                     (port1 * complex(port0).conjugate()).real) - cal_radians,
-                          2.0 * math.pi)
+    product = complex(port1) * complex(port0).conjugate()
+    pdoa = math.remainder(math.atan2(product.imag, product.real) - cal_radians, 2.0 * math.pi)
     return math.asin(max(-1.0, min(1.0, pdoa / (2.0 * math.pi * spacing_ratio))))
