@@ -21,7 +21,7 @@ PNR_SDC     ?= syn/mub_top.sdc
 PNR_FLOW_VARS ?=
 
 # Smallest first, by the cell counts of make synth-units
-PNR_UNITS   ?= fe host rx tx cir fp sts acq rake
+PNR_UNITS   ?= fe aoa host rx tx cir fp acq sts rake
 
 ASAP7_DIR   := $(FLOW_HOME)/platforms/asap7
 ASAP7_LIBS  := $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
