@@ -58,6 +58,7 @@ module tb_mub_acq;
   mub_corr_s                            corr;
   mub_tl_s                              tl;
   mub_acq_evt_s                         evt;
+  mub_smp_s                             acq_smp;
 
   mub_fe u_fe (
       .i_clk   (clk),
@@ -80,13 +81,56 @@ module tb_mub_acq;
       .i_cfg   (cfg),
       .i_live  (live),
       .i_rx_cmd(rx_cmd),
-      .i_smp   (smp),
+      .i_smp   (acq_smp),
       .i_rxhdr (rxhdr),
       .o_fectl (fectl),
       .o_corr  (corr),
       .o_tl    (tl),
       .o_evt   (evt)
   );
+
+  // ===========================================================================
+  // Recorded front-end output
+  // ===========================================================================
+  // A replay case gives acquisition the recorded samples at the front end's
+  // own indices, which restart at 0 after reset as in the recording device.
+  logic [2*LANES*FE_W-1:0] replay_words[$];
+  bit                      replay_on = 1'b0;
+  string                   case_dir;
+
+  always @(smp or replay_on) begin
+    longint clock;
+    acq_smp = smp;
+    clock   = longint'(smp.idx) / longint'(LANES);
+    if (replay_on) begin
+      for (int k = 0; k < LANES; k++) begin
+        if (clock < longint'(replay_words.size())) begin
+          acq_smp.s[k].re = replay_words[clock][(2*LANES-1-2*k)*FE_W+:FE_W];
+          acq_smp.s[k].im = replay_words[clock][(2*LANES-2-2*k)*FE_W+:FE_W];
+        end else begin
+          acq_smp.s[k] = '0;
+        end
+      end
+    end
+  end
+
+  // One line per clock, lanes 0 to 2 as re and im in 8-bit hexadecimal
+  function automatic void load_replay(string dir);
+    int                      file;
+    string                   text;
+    logic [2*LANES*FE_W-1:0] word;
+    file = $fopen({dir, "/fe.hex"}, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s/fe.hex", dir));
+      return;
+    end
+    while ($fgets(text, file) != 0) begin
+      if (text.len() == 0 || text.getc(0) == "#") continue;
+      if ($sscanf(text, "%h", word) == 1) replay_words.push_back(word);
+    end
+    $fclose(file);
+    replay_on = 1'b1;
+  endfunction
 
   // ===========================================================================
   // Golay pair from the recursion of the air interface
@@ -423,6 +467,7 @@ module tb_mub_acq;
   int     pair_count;
   longint last_sfd_idx;
   real    last_sfd_pos;
+  int     last_sfd_pair;
   longint last_acq_cycle;
   int     est_pair;
   bit     hold_seen;
@@ -539,16 +584,28 @@ module tb_mub_acq;
           check(track_checked && track_bad == 0, $sformatf(
                 "SFD on a track with %0d pairs off the path", track_bad));
         end
-        last_sfd_idx = tl.sfd_idx;
-        last_sfd_pos = real'(tl.sfd_idx) + real'(tl.peak_frac) / 64.0;
-        last_freq_hz = real'(tl.freq) * SAMPLE_RATE / 4294967296.0;
-        last_drift   = tl.drift;
+        last_sfd_idx  = tl.sfd_idx;
+        last_sfd_pair = tl.pair_num;
+        last_sfd_pos  = real'(tl.sfd_idx) + real'(tl.peak_frac) / 64.0;
+        last_freq_hz  = real'(tl.freq) * SAMPLE_RATE / 4294967296.0;
+        last_drift    = tl.drift;
         $display("%0d: SFD at %0d, freq %0.1f Hz, drift %0d", cycle, tl.sfd_idx, last_freq_hz,
                  tl.drift);
       end
       if (fectl.hold_dc) begin
         hold_seen = 1'b1;
       end
+    end
+  end
+
+  // SFD level test of each tracked pair, read inside acquisition, so that a
+  // replay case can show that it holds the weak pair it was made for
+  bit pair_weak[int];
+
+  always @(posedge clk) begin
+    if (rst_n && evt.acquired) pair_weak.delete();
+    if (rst_n && u_acq.u_ctrl.raw_hit_r5 && !u_acq.u_ctrl.in_search) begin
+      pair_weak[int'(u_acq.u_ctrl.pair_num_r)] = u_acq.u_ctrl.raw_weak_r5;
     end
   end
 
@@ -611,13 +668,18 @@ module tb_mub_acq;
 
   // One key of a recorded frame's frame.txt, -1 when missing
   function automatic int frame_key(string dir, string key);
+    return file_key({dir, "/frame.txt"}, key);
+  endfunction
+
+  // One key=value line of a file, -1 when missing
+  function automatic int file_key(string path, string key);
     int    file;
     int    result;
     string text;
     int    width;
     result = -1;
     width  = key.len();
-    file   = $fopen({dir, "/frame.txt"}, "r");
+    file   = $fopen(path, "r");
     if (file == 0) return -1;
     while ($fgets(text, file) != 0) begin
       int value;
@@ -784,6 +846,16 @@ module tb_mub_acq;
     rxhdr              = '0;
     rst_n              = 1'b0;
     build_golay();
+
+    // A replay case sets the bank and threshold of its recording before reset
+    if (test_name == "replay") begin
+      if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR not given");
+      load_replay(case_dir);
+      cfg.n_rep          = 8'(file_key({case_dir, "/case.txt"}, "n_rep"));
+      cfg.carrier_ratio2 = 5'(file_key({case_dir, "/case.txt"}, "carrier_halves"));
+      live.det_threshold = 16'(file_key({case_dir, "/case.txt"}, "det_threshold"));
+      noise_sigma        = 0.0;
+    end
 
     do_reset();
     @(negedge clk);
@@ -1208,6 +1280,62 @@ module tb_mub_acq;
         sfd_chip = 7;
         run_frame(0.25, 100.0e3, 0.2, 16, -1, 0);
         check(sfd_count == 1, $sformatf("%0d SFDs on SFD pairs at 0.7", sfd_count));
+      end
+
+      // Front-end output of a recorded frame, checked against the float
+      // receiver's pair timing and SFD on the same samples. The frame checks
+      // apply except the release, which the record ends before. The case
+      // must still hold a weak SFD pair, else it no longer tests the SFD rule.
+      "replay": begin
+        string  path;
+        int     clocks;
+        int     start_64;
+        int     freq_hz;
+        int     weak_pairs;
+        frame_t f;
+        path     = {case_dir, "/case.txt"};
+        clocks   = file_key(path, "clocks");
+        start_64 = file_key(path, "start_64");
+        freq_hz  = file_key(path, "freq_hz");
+        check(clocks > 0 && replay_words.size() == clocks, $sformatf(
+              "%0d recorded clocks, case.txt gives %0d", replay_words.size(), clocks));
+        check(start_64 >= 0 && freq_hz != -1 && cfg.n_rep >= 16, $sformatf(
+              "case.txt of %s incomplete", case_dir));
+        max_cycles        = longint'(clocks) + 20000;
+        f.active          = 1'b0;
+        f.start           = longint'(start_64 / 64);
+        f.delay           = real'(start_64 % 64) / 64.0;
+        f.ppm             = 0.0;
+        f.freq_hz         = real'(freq_hz);
+        f.amp             = 0.0;
+        f.phase           = 0.0;
+        f.n_rep           = int'(cfg.n_rep);
+        f.blank_pair      = -1;
+        frames[0]         = f;
+        num_frames        = 1;
+        frame_under_test  = 0;
+        wait_event(sfd_count, 1, clocks, "SFD");
+        if (sfd_count >= 1) begin
+          check(fabs(last_sfd_pos - expected_sfd(0)) <= 0.75, $sformatf(
+                "sfd_idx %0d with fraction %0.3f, expected %0.3f", last_sfd_idx, last_sfd_pos,
+                expected_sfd(0)));
+          check(fabs(last_freq_hz - f.freq_hz) <= FREQ_TOL_HZ, $sformatf(
+                "carrier offset %0.1f Hz expected %0.1f Hz", last_freq_hz, f.freq_hz));
+          check(fabs(real'(last_drift) + f.freq_hz / CARRIER * 68719476736.0)
+                <= FREQ_TOL_HZ / CARRIER * 68719476736.0, $sformatf("drift %0d", last_drift));
+          check(est_pair == 4, $sformatf("est_start on pair %0d", est_pair));
+          check(hold_seen && fectl.hold_dc && fectl.hold_agc, "holds not kept to the SFD");
+          weak_pairs = 0;
+          for (int p = last_sfd_pair - SFD_PAIRS + 1; p <= last_sfd_pair; p++) begin
+            check(pair_weak.exists(p), $sformatf("no level test seen for pair %0d", p));
+            if (pair_weak.exists(p) && pair_weak[p]) weak_pairs++;
+          end
+          $display("replay: SFD on pair %0d, %0d weak SFD pairs, freq %0.1f Hz", last_sfd_pair,
+                   weak_pairs, last_freq_hz);
+          check(weak_pairs >= 1, "no weak SFD pair in the replayed frame");
+        end
+        check(acquired_count == 1 && timeout_count == 0, $sformatf(
+              "%0d acquisitions, %0d time-outs", acquired_count, timeout_count));
       end
 
       default: fail($sformatf("unknown test %s", test_name));

@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# fe_case.py : acquisition replay case from a front-end record
+# ==============================================================================
+"""Write an acquisition replay case from B's front-end output of one frame.
+
+The record is the fe.rec of a tb_targets run on dv/tb/tb_targets_fe.f with
++fe_record=, as make target-rate5-fe writes it. B is reset before every
+frame, so the record holds one stretch per reset, and stretches shorter
+than a pair (the resets before the first frame) are not counted as frames.
+
+The floating-point receiver of dv/model acquires the frame from the same
+samples and gives the references that the testbench checks against: the
+a-segment start of the first preamble pair and the SFD reference. Its
+pair timing holds for a record without sampling drift only. The start is
+refined to a fraction of a sample from the detection energy
+summed over the preamble pairs, as the acquisition unit defines its peak
+position (the four-sample centroid less half a sample).
+
+The case folder receives fe.hex, one line per clock from index 0 with the
+three lanes' real and imaginary parts as 8-bit hexadecimal, up to two pairs
+after the SFD reference, and case.txt with the settings and references.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from ber_fe import FE_SCALE, read_fe  # noqa: E402
+from mub_model import framing  # noqa: E402
+from mub_model.rx_float import (SEGMENT_SAMPLES, acquire, golay_correlations,  # noqa: E402
+                                receive_frame)
+
+LANES = 3
+PAIR = framing.PAIR_SAMPLES
+FRACTION = 64
+
+
+def frame_stretch(path, frame):
+    """First index and samples of the frame's stretch of the record."""
+    stretches = [(first, values) for first, values, _, _ in read_fe(path)
+                 if len(values) >= PAIR]
+    if frame >= len(stretches):
+        raise SystemExit(f"{path}: {len(stretches)} frames, no frame {frame}")
+    first, values = stretches[frame]
+    if first != 0:
+        raise SystemExit(f"{path}: frame {frame} starts at index {first}, not 0")
+    return values
+
+
+def pair_start(samples, peak, pairs):
+    """a-segment start of pair 0 to 1/64 sample, from the energy summed over
+    the given pairs around the whole-sample peak."""
+    corr_a, corr_b = golay_correlations(samples)
+    window = np.arange(peak - 3, peak + 5)
+    energy = np.zeros(len(window))
+    for k in range(pairs):
+        energy += (np.abs(corr_a[window + k * PAIR]) ** 2
+                   + np.abs(corr_b[window + k * PAIR + SEGMENT_SAMPLES]) ** 2)
+    centre = 3
+    early = centre if energy[centre + 1] >= energy[centre - 1] else centre - 1
+    part = energy[early - 1:early + 3]
+    centroid = float(np.dot(np.arange(-1, 3), part) / part.sum())
+    return window[early] + centroid - 0.5
+
+
+def to_hex(values):
+    return "".join(f"{int(v) & 0xFF:02x}" for v in values)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("record", type=Path, help="fe.rec of the run")
+    parser.add_argument("--frame", type=int, required=True, help="frame of the run, from 0")
+    parser.add_argument("--out", type=Path, required=True, help="case folder")
+    parser.add_argument("--n-rep", type=int, default=16)
+    parser.add_argument("--carrier-ratio", type=float, default=8.0)
+    parser.add_argument("--det-threshold", type=int, default=2048)
+    parser.add_argument("--freq-hz", type=float, default=0.0,
+                        help="carrier offset of B against A in the run")
+    parser.add_argument("--source", default="", help="run that wrote the record, for case.txt")
+    args = parser.parse_args(argv)
+
+    values = frame_stretch(args.record, args.frame)
+    samples = values / FE_SCALE
+    acquisition = acquire(samples, args.n_rep)
+    if acquisition is None:
+        raise SystemExit("the float receiver finds no SFD in the record")
+    result, _ = receive_frame(samples, args.n_rep, carrier_ratio=args.carrier_ratio)
+    if acquisition.sfd_pair != args.n_rep:
+        raise SystemExit(f"the float receiver finds the SFD on pair {acquisition.sfd_pair}, "
+                         f"not {args.n_rep}")
+    start = pair_start(samples, acquisition.peak, acquisition.sfd_pair)
+    start_64 = int(round(start * FRACTION))
+    sfd_pair = acquisition.sfd_pair
+
+    # Record up to two pairs after the SFD reference, whole clocks
+    end = acquisition.sfd_reference + 2 * PAIR
+    clocks = min(len(values), end) // LANES
+    args.out.mkdir(parents=True, exist_ok=True)
+    with (args.out / "fe.hex").open("w") as handle:
+        handle.write(f"# Generated by dv/unit/acq/fe_case.py from {args.source or args.record}, "
+                     f"frame {args.frame}\n")
+        for clock in range(clocks):
+            lanes = values[LANES * clock:LANES * clock + LANES]
+            handle.write(to_hex([x for v in lanes for x in (v.real, v.imag)]) + "\n")
+    with (args.out / "case.txt").open("w") as handle:
+        handle.write(f"# Generated by dv/unit/acq/fe_case.py from {args.source or args.record}, "
+                     f"frame {args.frame}\n")
+        handle.write("# References from the float receiver on the same samples\n")
+        handle.write(f"n_rep={args.n_rep}\n")
+        handle.write(f"carrier_halves={int(round(2 * args.carrier_ratio))}\n")
+        handle.write(f"det_threshold={args.det_threshold}\n")
+        handle.write(f"freq_hz={int(round(args.freq_hz))}\n")
+        handle.write(f"clocks={clocks}\n")
+        handle.write(f"start_64={start_64}\n")
+        handle.write(f"sfd_pair={sfd_pair}\n")
+        handle.write(f"sfd_reference={acquisition.sfd_reference}\n")
+        handle.write(f"hcs_ok={int(bool(result is not None and result.hcs_ok))}\n")
+    print(f"{args.out}: {clocks} clocks, pair 0 starts at {start_64 / FRACTION:.3f}, SFD on pair "
+          f"{sfd_pair}, reference {acquisition.sfd_reference}, header "
+          f"{'valid' if result is not None and result.header_valid else 'invalid'}, HCS "
+          f"{'good' if result is not None and result.hcs_ok else 'bad'}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
