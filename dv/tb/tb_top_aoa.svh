@@ -17,7 +17,9 @@
   localparam real         AOA_RAW_SLACK     = 16.0;
   localparam real         AOA_ANGLE_SLACK   = 24.0;
   localparam real         AOA_MAG_EST       = 1.068;
-  localparam real         AOA_MAG_LEAD      = 1.06;
+  // loss of a path away from the lag, 1.2 dB at a quarter sample and 2.5 dB
+  // at a half (AoA unit description, section 3), taken as 5 dB per sample
+  localparam real         AOA_MAG_DB_PER_SAMPLE = 5.0;
   localparam int          AOA_SWITCH_LEAD   = 512;
   localparam int          AOA_FE_SAMPLES    = 21;
   localparam int          AOA_SFD_SLACK     = 3;
@@ -121,11 +123,27 @@
     return 1.0 / $sqrt(2.0 * snr);
   endfunction
 
+  // Largest shift in samples between the path's place on the two ports'
+  // segments: port 1's lead of up to 1/16 sample, and the drift of the
+  // clocks over the distance between the segments' centres, or over the
+  // half-spread of the frame's own segments with four
+  function automatic real aoa_port_shift(int n_seg);
+    real drift;
+    drift = (ppm_a > ppm_b ? ppm_a - ppm_b : ppm_b - ppm_a) * 1.0e-6;
+    return 1.0 / 16.0 + drift * 5120.0 * (n_seg == 2 ? 1.0 : 1.5);
+  endfunction
+
   // Largest PDoA error of one frame, in 2^-16 cycle
   function automatic real aoa_budget(int n_seg);
     real sigma;
     sigma = $sqrt(2.0) * aoa_phase_sigma(2048.0 * real'(n_seg / 2)) * AOA_UNITS / (2.0 * PI);
     return AOA_K_SIGMA * sigma + (n_seg == 2 ? AOA_CFO_PDOA : 0.0) + AOA_RAW_SLACK;
+  endfunction
+
+  function automatic real aoa_limit(real sine);
+    if (sine > 1.0) return 1.0;
+    if (sine < -1.0) return -1.0;
+    return sine;
   endfunction
 
   function automatic real aoa_units_to_deg(real units);
@@ -209,16 +227,17 @@
     if (error > budget || error < -budget)
       fail($sformatf("%s: PDOA %0d, expected %.1f within %.1f", label, pdoa, expected, budget));
 
-    // ANGLE within the sines that the budget allows
-    sine   = $sin(outcome.theta_deg * PI / 180.0);
+    // ANGLE within the sines that the budget allows around the expected
+    // PDOA, which is the geometry's when AOA_CAL holds the ports' RF offset
+    sine   = (expected / AOA_UNITS) / AOA_SPACING;
     spread = (budget / AOA_UNITS) / AOA_SPACING;
-    low    = sine - spread < -1.0 ? -1.0 : sine - spread;
-    high   = sine + spread > 1.0 ? 1.0 : sine + spread;
+    low    = aoa_limit(sine - spread);
+    high   = aoa_limit(sine + spread);
     low    = $asin(low) * AOA_UNITS / (2.0 * PI) - AOA_ANGLE_SLACK;
     high   = $asin(high) * AOA_UNITS / (2.0 * PI) + AOA_ANGLE_SLACK;
     if (real'(angle) < low || real'(angle) > high)
-      fail($sformatf("%s: ANGLE %0d (%.2f degrees), expected %.1f to %.1f for %.2f degrees",
-                     label, angle, aoa_units_to_deg(real'(angle)), low, high, outcome.theta_deg));
+      fail($sformatf("%s: ANGLE %0d (%.2f degrees), expected %.1f to %.1f for a PDOA of %.1f",
+                     label, angle, aoa_units_to_deg(real'(angle)), low, high, expected));
 
     // ANGLE and AOA_CLIP follow from PDOA and SPACING
     from_pdoa = aoa_angle_of(pdoa, clip);
@@ -227,8 +246,10 @@
     if (clip != pkt.aoa_clip())
       fail($sformatf("%s: AOA_CLIP %0b, PDOA %0d gives %0b", label, pkt.aoa_clip(), pdoa, clip));
 
-    // the two ports carry the path at one level
-    bound = AOA_MAG_EST * AOA_MAG_LEAD
+    // The two ports carry the path at one level. Port 1's lead and the
+    // sampling drift between the two ports' segments move the path off the
+    // lag by different amounts.
+    bound = AOA_MAG_EST * $pow(10.0, AOA_MAG_DB_PER_SAMPLE * aoa_port_shift(outcome.n_seg) / 20.0)
             * (1.0 + AOA_K_SIGMA * aoa_phase_sigma(2048.0 * real'(outcome.n_seg / 2)));
     if (mag_0 == 0 || mag_1 == 0) begin
       fail($sformatf("%s: MAG0 %0d, MAG1 %0d on a valid frame", label, mag_0, mag_1));

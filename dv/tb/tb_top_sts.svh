@@ -182,8 +182,8 @@
 
     // the AoA fields of an AoA frame are checked by the AoA tests
     if (aoa_frame_check) flags[FLAG_AOA_INVALID] = 1'b0;
-    note($sformatf("%s: flags %h, STS_DIFF %0d, quality %0d, timestamp %h", label, flags, diff,
-                   pkt.quality(), pkt.timestamp()));
+    note($sformatf("%s: flags %h, STS_DIFF %0d, quality %0d, timestamp %h", label, all_flags,
+                   diff, pkt.quality(), pkt.timestamp()));
 
     // trailer-only packet of this bank
     if (pkt.octets.size() != 0)
