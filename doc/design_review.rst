@@ -514,9 +514,10 @@ The plan of the angle-of-arrival unit (interface specification, section
 5.12) was reviewed before its design work against the requirements, the
 released design and the secure-ranging unit. The reviewer worked the
 cases below from the documents, without simulation. Its findings are
-given in the following table. The tests named without a note passed at
-commit a7c829b in make test-sim (unit_aoa, host_aoa and rx_aoa) and in
-the reference model's pytest suite. A test marked "to be written" does
+given in the following table. The tests named without a note passed in
+make test-sim at commit a7c829b (unit_aoa, host_aoa and rx_aoa) and
+5d31259 (unit_sts), and in the reference model's pytest suite at
+a7c829b. A test marked "to be written" does
 not exist yet, and one marked "to be run" exists but has not run on the
 design with mub_aoa.
 
@@ -542,8 +543,9 @@ design with mub_aoa.
        does not correct the phase.
      - test_port_delay_difference_loss and
        test_noise_free_angle_from_the_correlations of the reference
-       model's test_aoa.py. To be written: sts_rx_aoa_* (lag values of
-       both instances at t_m against the model). To be run:
+       model's test_aoa.py, sts_rx_aoa_* (lag values of both instances
+       at t_m against the model, sts_rx_aoa_late_peak and
+       sts_rx_aoa_last_lag at the end of the window). To be run:
        top_aoa_angles_n2, top_aoa_angles_n4 and their _port1 forms
        (MAG1 against MAG0). No test has a cable delay between the ports
    * - A2
@@ -557,9 +559,9 @@ design with mub_aoa.
        a calibration run.
      - aoa_random and aoa_edges (other_ok clear gives AOA_INVALID and
        zero fields), aoa_cal_log2n (invalid frames between the counted
-       ones do not count). To be written:
-       sts_rx_aoa_* (other_ok against the model), top_aoa_other_port
-       (port O dead, STS passes, AOA_INVALID)
+       ones do not count), sts_rx_aoa_other_noise,
+       sts_rx_aoa_other_weak and sts_rx_aoa_seg1. To be written:
+       top_aoa_other_port (port O dead, STS passes, AOA_INVALID)
    * - A3
      - A frame that is not an AoA frame. Its STS result, delayed by one
        clock in the AoA unit, met an abort in the next clock and was
@@ -670,9 +672,9 @@ design with mub_aoa.
        instances run in every STS frame (STS unit description, section
        4.4).
      - test_masked_correlation_and_energy of the reference model's
-       test_aoa.py. To be written: sts_rx_aoa_* (instance O with an
-       empty mask in every frame that is not an AoA frame) and the
-       assertion takes_equal_a in every STS test
+       test_aoa.py, every sts_rx test (instance O's lags and energy,
+       zero in a frame that is not an AoA frame) with the assertions
+       takes_equal_a and done_equal_a
    * - A12
      - A TX start during an O segment. o_ant_sel stayed on port O for
        about two clocks of TX_SEND.
@@ -692,9 +694,9 @@ design with mub_aoa.
        result comes at most 249 clocks after the last needed sample,
        against about 339 to tl.release_fe (AoA unit description,
        section 6).
-     - every frame test of unit_aoa (69 clocks exactly). To be written:
-       sts_rx_aoa_* (lag values in the clock of the STS result). To be
-       run: every top_aoa_* test, which needs the packet
+     - every frame test of unit_aoa (69 clocks exactly), every
+       sts_rx_aoa test (lag values in the clock of the STS result). To
+       be run: every top_aoa_* test, which needs the packet
    * - A14
      - The drift-correction K of a masked segment set, the quality bound
        and the miss rate of an AoA frame of two segments were not given.
@@ -703,5 +705,5 @@ design with mub_aoa.
        N_R segments and the expected miss rate (sections 5.1, 5.3 and
        5.4).
      - test_drift_k_of_segment_sets of the reference model's
-       test_aoa.py. To be written: sts_rx_aoa_* (K of 16,383 and
-       21,503 through the drift)
+       test_aoa.py, sts_rx_aoa_seg2_* and sts_rx_aoa_seg4_* (a random
+       drift with K of 16,383 and 21,503 in ts_sts)

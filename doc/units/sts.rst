@@ -415,69 +415,120 @@ lags on both rails and E when the correlator is done, t_m, delta and
 ts_sts inside the unit, and the fail flag, STS_DIFF, the quality and the
 counter value of sts_res. It also checks that a frame gives exactly one
 result and that the result comes before the stream passes sfd_idx + 5120
-N_seg + 1023, the sample of tl.release_fe.
+N_seg + 1023, the sample of tl.release_fe. Every run also compares the 64
+lags and the energy of instance O, which are zero in a frame that is not
+an AoA frame, and the lag fields of section 5.6 in the clock of
+sts_res.valid. The AoA cases send the frame through both ports of the
+model's two-port channel, with the options --aoa, --ant-sel, --theta,
+--other-noise, --other-gain and --sfd-shift of sts_rx_case.py.
 
 The tests are listed in dv/tests/unit_sts.yaml under the names sts_rx_*
 and are given in the following table.
 
-======================  ========================================================
-Test                    Stimulus and check
-======================  ========================================================
-sts_rx_seg1             one segment at 0 dB per sample
-sts_rx_seg2             two segments at -10 dB per sample
-sts_rx_seg4             four segments at -15 dB per sample
-sts_rx_clean            one segment without noise, path between two samples
-sts_rx_multipath        a first path 6 dB below and 9.98 samples ahead of the
-                        tracked one, two segments at -10 dB per sample
-sts_rx_multipath_seg4   the same profile with four segments at -15 dB per sample
-sts_rx_far_early        a first path 6 dB below and 40 samples ahead
-sts_rx_wrap             the sample index wraps at 2^34 inside the STS
-sts_rx_wrong_key        the receiver's key one bit off, so no lag passes, with
-                        STS_FAIL and zero fields
-sts_rx_not_ok           i_sts.ok clear, STS_FAIL with zero fields
-sts_rx_ts_invalid       the preamble timestamp invalid
-sts_rx_far_path         FP_OFFSET of 3,585, one unit past the lag window
-sts_rx_tol_over         STS_DIFF of 33 against an STS_TOL of 32
-sts_rx_tol_edge         STS_DIFF of -32 against an STS_TOL of 32, which passes
-sts_rx_saturate         STS_DIFF limited to +2,047
-sts_rx_saturate_neg     STS_DIFF limited to -2,047
-sts_rx_min_qual         the quality under an STS_MIN_QUAL of 200
-sts_rx_late_ts          ts after the correlation, so the result waits for it
-sts_rx_live_ctrl        STS_CTRL written after the last needed sample, which the
-                        frame does not see
-sts_rx_abort            an abort inside the STS, with no result, then the same
-                        frame in full
-sts_rx_abort_readout    an abort 0 to 120 clocks into the read-out, with no
-                        result, then the same frame in full
-sts_rx_stray            an SFD with no frame start after reset, which starts
-                        no check, then a frame
-sts_rx_null_energy      the two samples of every chip cancel at lag zero, so only
-                        the odd pair parity holds energy and the sequence is
-                        found at lag -1
-sts_rx_cancel_pairs     an attack without the key whose pairs cancel at lag zero
-                        and correlate at the odd lags, four segments, STS_FAIL
-                        with zero fields
-sts_rx_gap_energy       energy only in the 56 samples before each of two
-                        segments, STS_FAIL with zero fields
-sts_rx_silent           every sample zero, so E is zero, E' is 1 and no lag
-                        passes
-sts_rx_randinit         sts_rx_seg1 from a random two-state start of mub_sts
-======================  ========================================================
+========================  ========================================================
+Test                      Stimulus and check
+========================  ========================================================
+sts_rx_seg1               one segment at 0 dB per sample
+sts_rx_seg2               two segments at -10 dB per sample
+sts_rx_seg4               four segments at -15 dB per sample
+sts_rx_clean              one segment without noise, path between two samples
+sts_rx_multipath          a first path 6 dB below and 9.98 samples ahead of the
+                          tracked one, two segments at -10 dB per sample
+sts_rx_multipath_seg4     the same profile with four segments at -15 dB per sample
+sts_rx_far_early          a first path 6 dB below and 40 samples ahead
+sts_rx_wrap               the sample index wraps at 2^34 inside the STS
+sts_rx_wrong_key          the receiver's key one bit off, so no lag passes, with
+                          STS_FAIL and zero fields
+sts_rx_not_ok             i_sts.ok clear, STS_FAIL with zero fields
+sts_rx_ts_invalid         the preamble timestamp invalid
+sts_rx_far_path           FP_OFFSET of 3,585, one unit past the lag window
+sts_rx_tol_over           STS_DIFF of 33 against an STS_TOL of 32
+sts_rx_tol_edge           STS_DIFF of -32 against an STS_TOL of 32, which passes
+sts_rx_saturate           STS_DIFF limited to +2,047
+sts_rx_saturate_neg       STS_DIFF limited to -2,047
+sts_rx_min_qual           the quality under an STS_MIN_QUAL of 200
+sts_rx_late_ts            ts after the correlation, so the result waits for it
+sts_rx_live_ctrl          STS_CTRL written after the last needed sample, which the
+                          frame does not see
+sts_rx_abort              an abort inside the STS, with no result, then the same
+                          frame in full
+sts_rx_abort_readout      an abort 0 to 120 clocks into the read-out, with no
+                          result, then the same frame in full
+sts_rx_stray              an SFD with no frame start after reset, which starts
+                          no check, then a frame
+sts_rx_null_energy        the two samples of every chip cancel at lag zero, so only
+                          the odd pair parity holds energy and the sequence is
+                          found at lag -1
+sts_rx_cancel_pairs       an attack without the key whose pairs cancel at lag zero
+                          and correlate at the odd lags, four segments, STS_FAIL
+                          with zero fields
+sts_rx_gap_energy         energy only in the 56 samples before each of two
+                          segments, STS_FAIL with zero fields
+sts_rx_silent             every sample zero, so E is zero, E' is 1 and no lag
+                          passes
+sts_rx_randinit           sts_rx_seg1 from a random two-state start of mub_sts
+sts_rx_aoa_seg2_port0     an AoA frame of two segments from 30 degrees, frame on
+                          port 0, 0 dB per sample
+sts_rx_aoa_seg2_port1     two segments from -45 degrees on port 1 at -10 dB
+sts_rx_aoa_seg4_port0     four segments from -20 degrees on port 0 at -10 dB
+sts_rx_aoa_seg4_port1     four segments from 60 degrees on port 1 at -15 dB
+sts_rx_aoa_seg1           an AoA frame of one segment on port 1, instance O idle
+                          and other_ok clear
+sts_rx_aoa_other_noise    four segments with noise alone on the other port, the
+                          check passes with other_ok clear
+sts_rx_aoa_other_weak     the other port's segments 30 dB weaker, other_ok set
+                          only because the threshold uses E_O
+sts_rx_aoa_wrong_key      the receiver's key one bit off in an AoA frame, path
+                          clear and zero lag values
+sts_rx_aoa_late_peak      a path at lag +6, whose peak settles after the last
+                          turn of the second pass
+sts_rx_aoa_last_lag       a path at lag +7, whose peak falls back to +6
+sts_rx_aoa_abort_gap      an abort in the gap before a later segment, no result,
+                          then the frame in full
+sts_rx_aoa_abort_readout  an abort in the read-out of an AoA frame, then the
+                          frame in full
+sts_rx_aoa_randinit       sts_rx_aoa_seg4_port0 from a random two-state start of
+                          mub_sts
+========================  ========================================================
 
 The 31 sts_rx runs passed at b89d66b in make test-sim TESTS=unit_sts, and
-all 50 of unit_sts passed on a clean copy of a73b33d. In the coverage
+all 50 of unit_sts passed on a clean copy of a73b33d. With the two
+correlators, all 67 runs of make test-sim TESTS=unit_sts passed at
+5d31259. In the coverage
 build of make coverage, run through its script
 (dv/coverage/run_coverage.py) with the list unit_sts alone and the first
 seed of each entry at b89d66b, mub_sts and mub_sts_corr reached 100 % of
 their lines and branches, and mub_sts_fp all 174 lines and 79 of its 80
 branches, with the read-out's unreachable default left out. The branch not
 reached is the upper limit of the quality at 255, which the energy
-reference of section 4.1 makes unreachable (section 5.4). The multipath
+reference of section 4.1 makes unreachable (section 5.4). That limit was
+removed from mub_sts_fp at 9b131ca, where the assertion
+quality_in_range_a checks in the result clock that the log difference
+is below 256. The coverage of the unit with two correlators has not been
+run. The multipath
 cases record the frame again from the model with the second path added
 (sts_rx_case.py --early). No recorded frame has a sampling drift, so
 tl.drift reaches only the arithmetic of drift_corr here. A real clock
 offset, the early copy of an attack and the rate of early first paths are
 left to the top-level tests and to make target-sts.
+
+The assertions of the receive modules that concern the two correlators
+are given in the following table. They are checked in every simulation
+that includes mub_sts.
+
+=======================  =======================================================
+Assertion                Property
+=======================  =======================================================
+takes_equal_a            both instances take the same chips in every clock
+done_equal_a             both correlations end in the same clock
+window_one_segment_a     the first position of a segment never enters the
+                         window while it holds enabled positions of another
+mask_known_a             R's mask at the end of the correlation is one of the
+                         masks of section 4.4
+other_after_search_a     the power pipeline holds no lag of the read-out in the
+                         result clock, so other_ok compares P_O
+quality_in_range_a       the log difference of the quality is below 256
+=======================  =======================================================
 
 The unit synthesized alone with its generator and AES core (make
 synth-sts) at 0be82a2 has the figures given in the following table.
