@@ -517,9 +517,8 @@ cases below from the documents, without simulation. Its findings are
 given in the following table. The tests named without a note passed in
 make test-sim at commit a7c829b (unit_aoa, host_aoa and rx_aoa) and
 5d31259 (unit_sts), and in the reference model's pytest suite at
-a7c829b. A test marked "to be written" does
-not exist yet, and one marked "to be run" exists but has not run on the
-design with mub_aoa.
+a7c829b. A test marked "to be run" exists but had not run on the design
+with mub_aoa when this table was written.
 
 .. list-table::
    :header-rows: 1
@@ -560,7 +559,7 @@ design with mub_aoa.
      - aoa_random and aoa_edges (other_ok clear gives AOA_INVALID and
        zero fields), aoa_cal_log2n (invalid frames between the counted
        ones do not count), sts_rx_aoa_other_noise,
-       sts_rx_aoa_other_weak and sts_rx_aoa_seg1. To be written:
+       sts_rx_aoa_other_weak and sts_rx_aoa_seg1. To be run:
        top_aoa_other_port (port O dead, STS passes, AOA_INVALID)
    * - A3
      - A frame that is not an AoA frame. Its STS result, delayed by one
@@ -683,7 +682,7 @@ design with mub_aoa.
        the bank's port from the clock after the TX command's access
        clock.
      - host_aoa (the swap only in RX_FRAME, the bank's port in the clock
-       of tx_cmd.start, assertion a_tx_on_own_port). To be written:
+       of tx_cmd.start, assertion a_tx_on_own_port). To be run:
        top_aoa_tx_start
    * - A13
      - The way port O's lag is read was not given, and a third read-out
