@@ -100,7 +100,6 @@ module mub_sts_fp
   logic          [STS_ENERGY_W-1:0] energy_r;
   logic          [STS_ENERGY_W-1:0] energy_other_r;
   logic          [       THR_W-1:0] thr_r;
-  logic                             other_turn;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -110,11 +109,15 @@ module mub_sts_fp
       thr_r          <= '0;
     end else begin
       if (i_last) ctrl_r <= i_ctrl;
+      // The threshold takes the other port's energy once the quality has read
+      // the frame's own
       if (i_done) begin
         energy_r       <= (i_energy == '0) ? STS_ENERGY_W'(1) : i_energy;
         energy_other_r <= (i_other_energy == '0) ? STS_ENERGY_W'(1) : i_other_energy;
+      end else if (state_r == F_SETUP) begin
+        energy_r <= energy_other_r;
       end
-      thr_r <= THR_W'(ctrl_r.thresh) * THR_W'(other_turn ? energy_other_r : energy_r);
+      thr_r <= THR_W'(ctrl_r.thresh) * THR_W'(energy_r);
     end
   end
 
@@ -128,11 +131,10 @@ module mub_sts_fp
 
   // The ring turns on through the search, so that the peak lag sits at a
   // fixed slot, four behind the head, in the clock in which it is settled.
-  // After the search the power pipeline and the threshold take the other
-  // port's lag at the peak.
-  assign read       = (state_r == F_PASS1) || (state_r == F_PASS2);
-  assign o_rotate   = read || (state_r == F_SEARCH);
-  assign other_turn = pass2_r && !o_rotate;
+  // After the search the power pipeline takes the other port's lag at the
+  // peak.
+  assign read     = (state_r == F_PASS1) || (state_r == F_PASS2);
+  assign o_rotate = read || (state_r == F_SEARCH);
 
   // ---------------------------------------------------------------------------
   // Power and magnitude pipeline
