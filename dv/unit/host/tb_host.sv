@@ -3289,7 +3289,7 @@ module tb_host;
     return {done, 7'd0, coherence, mean};
   endfunction
 
-  // Called in the clock after an access clock, so the monitor has seen that clock's successor
+  // Called in clock a + 1 of a write, so one clock more lets the monitor log clock a + 1
   task automatic expect_starts(input int count, input int clock, input logic [4:0] fields,
                                input string what);
     wait_clocks(1);
