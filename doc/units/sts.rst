@@ -504,8 +504,11 @@ reached is the upper limit of the quality at 255, which the energy
 reference of section 4.1 makes unreachable (section 5.4). That limit was
 removed from mub_sts_fp at 9b131ca, where the assertion
 quality_in_range_a checks in the result clock that the log difference
-is below 256. The coverage of the unit with two correlators has not been
-run. The multipath
+is below 256. The same coverage run with the two correlators, at
+6a6815a over the first seed of each of the 54 entries of unit_sts,
+reached 100 % of the lines and branches of mub_sts (67 lines, 31
+branches), mub_sts_corr (151 and 62) and mub_sts_fp (182 and 82), with
+the read-out's unreachable default left out as before. The multipath
 cases record the frame again from the model with the second path added
 (sts_rx_case.py --early). No recorded frame has a sampling drift, so
 tl.drift reaches only the arithmetic of drift_corr here. A real clock
@@ -531,25 +534,34 @@ quality_in_range_a       the log difference of the quality is below 256
 =======================  =======================================================
 
 The unit synthesized alone with its generator and AES core (make
-synth-sts) at 0be82a2 has the figures given in the following table.
+synth-sts) has the figures given in the following table. The first column
+is the earlier record with one correlator, the second the same build
+repeated on the last commit before the second correlator, and the third
+the unit with both correlators.
 
-=============================  ======================
-Quantity                       Value
-=============================  ======================
-Cells                          54,979
-Registers                      6,491
-Area                           6,941.3 um2
-Setup slack, synthesis timing  +972.1 ps, slow corner
-Setup slack, register paths    +1,947.4 ps
-Setup and hold slack, timer    +999.5 ps and +17.5 ps
-=============================  ======================
+=============================  ==============  ==============  ==============
+Quantity                       0be82a2         ec9c326         6a6815a
+=============================  ==============  ==============  ==============
+Cells                          54,979          55,092          93,165
+Registers                      6,491           6,497           11,087
+Area                           6,941.3 um2     6,912.3 um2     11,807.4 um2
+Setup slack, synthesis timing  +972.1 ps       +982.2 ps       +946.0 ps
+Setup slack, register paths    +1,947.4 ps     +1,871.4 ps     +1,862.7 ps
+Setup slack, timer             +999.5 ps       +1,014.1 ps     +972.9 ps
+Hold slack, timer              +17.5 ps        +17.5 ps        +19.3 ps
+=============================  ==============  ==============  ==============
 
-The worst path is an input-to-output path of the synthesis constraints
-(rx_cmd.abort to sts_res.valid, depth 4). In the correlator the lag sum of
-three samples and its accumulation take separate clocks. Without the
-register between them the correlator alone had 1,280 fewer flops and a
-smaller area, but the whole unit grew to 61,416 cells and 7,224.6 um2, so
-the register was kept.
+Every slack is at the slow corner, and the register paths are those from
+one register to the next. The worst path is an input-to-output
+path of the synthesis constraints, into sts_res.valid (depth 4) with one
+correlator and from rx_cmd.abort to the valid flag of the lag values
+(depth 5) with two. Nearly all of the 69.1 % more cells and 70.8 % more
+area is the second correlator, whose accumulators, lag sums, energy sums,
+window and sample stage are its own. The captured lag values add 88
+flops. In the correlator the lag sum of three samples and its
+accumulation take separate clocks. Without the register between them the
+correlator alone had 1,280 fewer flops and a smaller area, but the whole
+unit grew to 61,416 cells and 7,224.6 um2, so the register was kept.
 
 9 AES core and generator tests
 ==============================
