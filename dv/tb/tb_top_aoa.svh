@@ -5,10 +5,9 @@
   // ===========================================================================
   // Geometry and error budget
   // ===========================================================================
-  // The channel's ports are half a wavelength apart, so AOA_CFG keeps its
-  // reset value of 2.0.
+  // The channel's ports are half a wavelength apart, which AOA_CFG's reset
+  // value of 2.0 matches. A test may write another SPACING to B.
   localparam real         AOA_SPACING       = 0.5;
-  localparam logic [15:0] AOA_SPACING_WORD  = 16'h8000;
   localparam real         AOA_UNITS         = 65536.0;
   localparam real         AOA_K_SIGMA       = 5.0;
   // 1.8 kHz of residual carrier offset over the 5,120 samples between the
@@ -41,6 +40,7 @@
 
   aoa_change_t aoa_changes[$];
   logic        aoa_sel_last;
+  logic [15:0] aoa_spacing_word = AOA_CFG_RESET[15:0];
   real         aoa_chip_power;
   real         aoa_pair_gain;
 
@@ -140,9 +140,10 @@
     return AOA_K_SIGMA * sigma + (n_seg == 2 ? AOA_CFO_PDOA : 0.0) + AOA_RAW_SLACK;
   endfunction
 
+  // the unit limits the sine to +-32,767 / 32,768
   function automatic real aoa_limit(real sine);
-    if (sine > 1.0) return 1.0;
-    if (sine < -1.0) return -1.0;
+    if (sine > 32767.0 / 32768.0) return 32767.0 / 32768.0;
+    if (sine < -32767.0 / 32768.0) return -32767.0 / 32768.0;
     return sine;
   endfunction
 
@@ -154,7 +155,7 @@
   // in floating point, and whether the sine is limited
   function automatic real aoa_angle_of(int pdoa, output bit clip);
     longint product, s15;
-    product = longint'(pdoa) * longint'(AOA_SPACING_WORD);
+    product = longint'(pdoa) * longint'(aoa_spacing_word);
     s15     = (product + 16384) >>> 15;
     clip    = s15 > 32767 || s15 < -32767;
     if (s15 > 32767) s15 = 32767;
@@ -229,8 +230,8 @@
 
     // ANGLE within the sines that the budget allows around the expected
     // PDOA, which is the geometry's when AOA_CAL holds the ports' RF offset
-    sine   = (expected / AOA_UNITS) / AOA_SPACING;
-    spread = (budget / AOA_UNITS) / AOA_SPACING;
+    sine   = expected / AOA_UNITS * real'(aoa_spacing_word) / 16384.0;
+    spread = budget / AOA_UNITS * real'(aoa_spacing_word) / 16384.0;
     low    = aoa_limit(sine - spread);
     high   = aoa_limit(sine + spread);
     low    = $asin(low) * AOA_UNITS / (2.0 * PI) - AOA_ANGLE_SLACK;
@@ -245,6 +246,7 @@
       fail($sformatf("%s: ANGLE %0d, PDOA %0d gives %.1f", label, angle, pdoa, from_pdoa));
     if (clip != pkt.aoa_clip())
       fail($sformatf("%s: AOA_CLIP %0b, PDOA %0d gives %0b", label, pkt.aoa_clip(), pdoa, clip));
+    else if (clip) cover_hit("aoa_clip");
 
     // The two ports carry the path at one level. Port 1's lead and the
     // sampling drift between the two ports' segments move the path off the
@@ -442,7 +444,8 @@
   // ===========================================================================
   // AoA frames at the angles of +aoa_angles on the frame's port +aoa_port,
   // each against the channel's geometry. With +aoa_offset_deg the ports
-  // differ in RF phase, and software writes that phase to AOA_CAL.
+  // differ in RF phase, and software writes that phase to AOA_CAL. With
+  // +aoa_spacing (hexadecimal) software writes another SPACING.
   task automatic test_aoa_angles();
     string angle_list;
     string angles[$];
@@ -453,6 +456,8 @@
     if (!$value$plusargs("aoa_angles=%s", angle_list)) angle_list = "-60,-30,0,30,60";
     if (!$value$plusargs("aoa_port=%d", port)) port = 0;
     if (!$value$plusargs("aoa_offset_deg=%f", offset_deg)) offset_deg = 0.0;
+    if (!$value$plusargs("aoa_spacing=%h", aoa_spacing_word))
+      aoa_spacing_word = AOA_CFG_RESET[15:0];
     split_list(angle_list, angles);
     if (angles.size() != sts_vecs.size()) begin
       fail($sformatf("angle test needs one STS frame per angle (%0d angles, %0d frames)",
@@ -465,7 +470,8 @@
     sts_sender(sts_infos[0], sts_vecs[0].n_rep);
     cal_phase = int'($floor(offset_deg / 360.0 * AOA_UNITS + 0.5));
     if (cal_phase != 0) apb[1].write(REG_AOA_CAL, 32'(cal_phase) & 32'hFFFF);
-    apb[1].read_expect(REG_AOA_CFG, AOA_CFG_RESET);
+    if (aoa_spacing_word != AOA_CFG_RESET[15:0]) apb[1].write(REG_AOA_CFG, 32'(aoa_spacing_word));
+    apb[1].read_expect(REG_AOA_CFG, 32'(aoa_spacing_word));
     foreach (sts_vecs[i]) begin
       real theta;
       void'($sscanf(angles[i], "%f", theta));
