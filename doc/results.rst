@@ -845,7 +845,78 @@ On 8d8f56f every frame was delivered with flags 0 and its payload intact,
 each frame that arrived at the re-arm limit after an abort was received,
 and the testbench counted no generation or commit-rule error.
 
-8 Known issues
+8 Angle of arrival
+==================
+
+8.1 Method
+----------
+
+make target-aoa runs the testbench tb_sts_targets with +test=aoa
+(dv/tb/tb_sts_targets.sv) and the devices and models of section 1. The
+channel into device B has the second antenna port of the test plan
+(section 1.4). Port 1 lies half a wavelength from port 0, the path is a
+single tap with a fresh delay of 20 to 30 ns and a fresh phase for every
+frame, and each port has a fixed RF phase drawn for the run, so port 1's
+offset over port 0 is uniform over the circle. Clock offsets are drawn
+per run, up to 20 ppm either way. AOA_CFG keeps its reset value of 2.0.
+
+Device B runs with FRAME_CFG.STS_MODE and AOA_MODE set, FP_WINDOW 56,
+STS_CTRL at its reset value, a random antenna delay on each port and the
+point's frame port. It is not reset between frames, so that its
+calibration holds. Before every frame its RX_V is loaded with the frame's
+counter value and committed, and it is armed with RX_START in single
+mode. Device A sends the reference model's STS frame from the same
+counter value every time, and its DAC output is compared with the model
+sample by sample.
+
+Each run first starts a calibration run with LOAD and LOG2N 3 and sends
+frames on broadside at 20 dB per sample until STATUS.AOA_CAL_BUSY is
+clear. It then sends 25 frames at angles drawn uniformly from -60 to +60
+degrees at the point's SNR, which is taken against the received preamble
+power as in section 1. The angle error is ANGLE in degrees less the true
+angle, over the frames without AOA_INVALID. The PDoA error is PDOA less
+(d / lambda) sin(theta) in degrees of phase, so it includes the error of
+the calibration. A point is 4 runs of 25 frames.
+
+8.2 Results
+-----------
+
+The points were measured on commit b2e734f on 2026-12-21 from 03:48 to
+04:01 UTC, 12.6 minutes of wall time with two simulations at a time
+(AOA_JOBS=2, where the target's default is three), on seeds 7001 to 7704.
+All 32 runs passed. The results are given in the following table, with
+every error in degrees. p95 is the 95th percentile of the angle error's
+magnitude. The requirements set no target for these figures.
+
+======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
+SNR     N_seg  Port  Frames  Invalid  Mean   RMS   p95   Max   PDoA mean  PDoA RMS
+======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
+-5 dB   2      0     100     0        -0.02  0.71  1.41  2.06  -0.01      1.77
+-5 dB   2      1     100     0        +0.13  0.73  1.29  2.15  +0.36      1.80
+-5 dB   4      0     100     0        -0.02  0.52  1.06  1.76  +0.01      1.15
+-5 dB   4      1     100     0        -0.04  0.49  0.92  1.86  -0.12      1.13
+-15 dB  2      0     100     0        -0.01  2.29  4.67  8.83  +0.07      5.54
+-15 dB  2      1     100     0        -0.09  2.40  5.34  6.84  -0.20      5.67
+-15 dB  4      0     100     0        +0.21  1.59  2.95  4.60  +0.53      3.81
+-15 dB  4      1     100     0        -0.24  1.40  2.70  6.18  -0.55      3.50
+======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
+
+Every calibration run completed on its first 8 frames with COHERENCE 255
+and loaded its MEAN into AOA_CAL. MEAN lay within 0.96 degrees of the RF
+offset for two segments and within 0.10 degrees for four. With two
+segments the residual carrier offset adds a phase to every frame
+(interface specification, section 5.12.1), so the calibration takes in
+the mean of its own frames' share, and the measured frames keep the
+spread around it. With four segments that phase cancels, and the angle's
+RMS error is 0.58 to 0.73 times that of two segments at the same SNR,
+near the 0.71 that the second segment on each port gives.
+
+No frame gave AOA_INVALID. At -15 dB with two segments the STS check of
+one segment on the first-path profile misses the first path in about one
+frame in ten (section 6.2), but these runs use a single path, which the
+check found in every frame.
+
+9 Known issues
 ==============
 
 The following are open for the measured targets.

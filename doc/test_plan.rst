@@ -98,6 +98,36 @@ The gain amplifier follows gain = -30 dB + 1 dB x o_gain. After a change
 of the gain word the gain moves linearly in dB to its new value over
 40 ns. The ADC rounds to the nearest integer and clips at -32 and +31.
 
+1.4 Second antenna port
+-----------------------
+
+The angle-of-arrival tests give the channel into device B a second antenna
+port. Port 1 lies d = 0.5 wavelength from port 0 on the side of positive
+angles, and every tap has an angle theta from broadside. Following the
+AoA unit description (section 7), a tap reaches port 1 earlier by
+(d / lambda) sin(theta) / f_c, at most 62.6 ps at a carrier ratio of 8,
+and its baseband phase at port 1 leads that at port 0 by
+2 pi (d / lambda) sin(theta). Each port multiplies its signal by its own
+fixed RF phase and gain. The carrier, the delay change and the phase are
+taken from the same f_c, carrier ratio x 998.4 MHz.
+
+Device B's o_ant_sel selects the port that reaches its ADC through a
+switch model. The testbench samples o_ant_sel at the rising edge that
+ends the clock in which it shows a new value, as it does o_gain, and from
+that edge the ADC input fades linearly from one port to the other over
+50 ns. A change is therefore complete 53 ns after o_ant_sel moves, well
+inside the 432 samples that the interface specification (section
+5.12.1) leaves before the correlator reads the new port. Noise is added
+once per sample after the switch.
+
+With the second port off, which is the default, the channel computes
+exactly what it computed before the port was added. The ADC samples of
+both devices in top_loopback, top_sts_link, top_sts_link_port1 and
+top_sts_abort on seed 1 were compared line by line with those of the
+testbench before the change (+adc_dump_a, +adc_dump_b) and were equal.
+top_model_check checks the port's phase and lead against the formulas
+above and the switch's fade at its midpoint.
+
 2 Checkers
 ==========
 
@@ -117,7 +147,11 @@ Whole or flagged               Every RX packet ends with four full trailer
                                TUSER is set on the last beat exactly when a
                                flag is set, and an unflagged packet holds the
                                MAC header and payload octets that its trailer
-                               states, with valid header fields.
+                               states, with valid header fields. The packet of
+                               an AoA frame carries ANGLE in place of the
+                               payload length and AOA_CLIP in bit 0 of the
+                               rate code, AOA_INVALID comes on no other packet,
+                               and flag bits 15 to 9 are zero.
 Trailer generation             The generation of every RX packet was in force
                                in the testbench's bank model during the frame.
 TX time                        Every TX status record of a delayed start
@@ -383,6 +417,85 @@ top_sts_regs                 Reset values of the STS registers, the key      Des
                              reading zero, STS_SEG 3 refused with no                                          sts_ready
                              change, and STS_READY with a start refused
                              without it
+top_aoa_angles_n2            AoA frames of two segments at -60, -30, 0, +30  Interface specification 5.12.1   aoa_valid_seg_2_port_0,
+                             and +60 degrees, B on port 0, 20 dB, 20 ppm     and 5.12.2, design review A4     aoa_switch_seg_2,
+                             apart. PDOA, ANGLE, AOA_CLIP, MAG0 and MAG1                                      aoa_angle_minus_60,
+                             against the geometry within the budget of                                        aoa_angle_plus_60,
+                             section 3.1, the trailer's ANGLE against                                         sts_pass_seg_2
+                             RX_AOA, RX_STS and the STS check as in
+                             top_sts_link, and o_ant_sel at the port
+top_aoa_angles_n2_port1      The same on port 1, 40 ppm apart, with the      Design review A4 and A10         aoa_valid_seg_2_port_1,
+                             ports 110 degrees apart in RF phase and that                                     aoa_switch_seg_2,
+                             phase written to AOA_CAL                                                         aoa_angle_minus_60,
+                                                                                                              aoa_angle_plus_60
+top_aoa_angles_n4            The same with four segments on port 0 and the   Interface specification 5.12.1,  aoa_valid_seg_4_port_0,
+                             ports -65 degrees apart in RF phase             design review A1                 aoa_switch_seg_4,
+                                                                                                              aoa_angle_minus_60,
+                                                                                                              aoa_angle_plus_60,
+                                                                                                              sts_pass_seg_4
+top_aoa_angles_n4_port1      The same with four segments on port 1 at 0 dB,  Interface specification 5.12.1   aoa_valid_seg_4_port_1,
+                             40 ppm apart                                                                     aoa_switch_seg_4,
+                                                                                                              aoa_angle_minus_60,
+                                                                                                              aoa_angle_plus_60
+top_aoa_clip                 SPACING 3.0 written while the ports are half a  Interface specification 5.12.2   aoa_clip,
+                             wavelength apart: frames at +60 and -60                                          aoa_valid_seg_4_port_0
+                             degrees give a sine beyond one, limited with
+                             AOA_CLIP in the trailer and RX_STS, and a
+                             frame at 10 degrees gives none
+top_aoa_calibration          A calibration run with LOAD over eight frames   Interface specification 5.12.4,  aoa_cal_load,
+                             on broadside, ports at a random RF phase        design review A5 and A7          aoa_cal_no_load,
+                             offset. A frame of another counter inside the                                    aoa_invalid,
+                             run fails its STS check and does not count.                                      aoa_valid_seg_4_port_0
+                             MEAN, COHERENCE, DONE, AOA_CAL_DONE on o_irq,
+                             AOA_CAL_BUSY and AOA_CAL after LOAD, then
+                             three angles measured with the calibrated
+                             phase and a run of two frames without LOAD
+                             that leaves AOA_CAL
+top_aoa_nseg1                AoA frames of one segment pass the STS check    Interface specification 5.12.2   aoa_invalid,
+                             with AOA_INVALID, zero fields and no port                                        aoa_switch_none,
+                             change                                                                           sts_pass_seg_1
+top_aoa_mismatch             An AoA frame under a wrong key fails with       Interface specification 5.12.2   aoa_mismatch, aoa_invalid,
+                             STS_FAIL and AOA_INVALID while the ports still                                   aoa_switch_seg_2,
+                             change, then the right key gives an angle                                        aoa_valid_seg_2_port_0
+top_aoa_other_port           A dead antenna on the other port: the STS       Design review A2                 aoa_other_port_dead,
+                             check passes, AOA_INVALID is set and a                                           aoa_invalid,
+                             calibration run does not count the frame. With                                   aoa_valid_seg_4_port_0
+                             the antenna back the next frame completes the
+                             run
+top_aoa_abort                B aborts an AoA frame of four segments while    Interface specification 5.12.5,  aoa_abort_rx,
+                             on the other port. o_ant_sel is on the frame's  design review A8                 aoa_switch_abort,
+                             port from the clock after the access clock,                                      aoa_invalid,
+                             the packet carries ABORTED, STS_FAIL and                                         aoa_valid_seg_4_port_1
+                             AOA_INVALID with zero fields, then a good
+                             frame
+top_aoa_tx_start             A TX start on B while it receives an AoA frame  Design review A12                aoa_tx_start_port,
+                             on the other port. o_ant_sel is on the bank's                                    aoa_switch_abort,
+                             port from the clock after the access clock,                                      aoa_invalid,
+                             B's frame is sent on it, the receive packet is                                   aoa_valid_seg_4_port_1
+                             aborted as above, then a good frame
+top_aoa_reset                B reset while on the other port after a         Requirements, reset under        aoa_reset_on_other_port,
+                             finished calibration run: no packet, o_ant_sel  traffic                          aoa_access_after_reset,
+                             on port 0 of the reset bank, an AOA_CFG read                                     aoa_valid_seg_4_port_1
+                             completed in the first clock after reset with
+                             its reset value, every AoA register and
+                             FRAME_CFG.AOA_MODE back at reset, then a good
+                             frame
+top_aoa_commit               Commits requested during AoA frames wait for    Interface specification 5.12.5,  aoa_commit_in_frame,
+                             the frame's end: the first moves B to port 1,   design review A3                 aoa_fields_zero,
+                             the second clears AOA_MODE, so the third frame                                   aoa_valid_seg_4_port_0,
+                             is an STS frame with zero AoA fields and no                                      aoa_valid_seg_4_port_1
+                             port change. AOA_CAL written during the first
+                             preamble applies to that frame
+top_aoa_no_sts               AOA_MODE without STS_MODE: a data frame is      Interface specification 5.12     aoa_mode_without_sts,
+                             received whole with no port change and RX_AOA                                    aoa_mode_tx_sts
+                             zero, and A's STS frame with AOA_MODE set
+                             matches the model sample by sample
+top_aoa_regs                 Reset values, field masks, read-only AoA        Interface specification 5.2 and  aoa_regs_cal_start,
+                             registers, AOA_CAL_CTRL reading START as zero,  5.12.4, design review A6         aoa_mode_bank,
+                             START with its byte strobe low, START during a                                   aoa_access_after_reset
+                             run, AOA_MODE through the banks, reset ending
+                             a run, and on B an AoA register read in the
+                             first clock after reset
 ===========================  ==============================================  ===============================  ===========================
 
 The loopback tests run at 10 dB per-sample SNR unless stated otherwise.
@@ -390,6 +503,91 @@ The loopback tests run at 10 dB per-sample SNR unless stated otherwise.
 instead of leaving it in continuous mode. +adc_dump_a and +adc_dump_b
 write every ADC sample of a device with its device time for offline
 analysis.
+
+3.1 Angle-of-arrival checks
+---------------------------
+
+The AoA tests (dv/tb/tb_top_aoa.svh) check every packet of device B
+against the channel of section 1.4. AOA_CFG stays at its reset value of
+2.0, which matches the channel's half-wave spacing. The expected PDoA is
+the channel's phase of port 1 over port 0, geometry and RF offsets
+together, less the AOA_CAL in force. A valid frame must give a PDOA within
+the budget B of it, in 2^-16 cycle:
+
+.. code-block:: text
+
+   B       = 5 sigma + B_cfo + 16 (+ the calibration's own B after a run)
+   sigma   = sqrt(2) / sqrt(2 SNR_lag)       (radians, then 2^-16 cycle)
+   SNR_lag = L h^2 P_chip / (sigma_n^2 + P_chip / 1400)
+
+L is the number of chips of one port (2,048 per segment on it), P_chip the
+mean DAC power of the STS chips, taken from the vector, and h the smallest
+mean level of the two samples of a pair sum over every sub-sample delay
+of the channel's pulse. sigma_n is the channel's noise per rail, and
+P_chip / 1400 stands for the ADC's and the front end's rounding at the
+AGC's level. The factor sqrt(2) joins the two ports' independent errors.
+B_cfo is 605 for frames of two segments, the 3.3 degrees of PDoA that the
+interface specification (section 5.12.1) gives for a residual carrier
+offset of 1.8 kHz, and zero for four segments, whose pattern cancels it.
+The last term covers the rounding of the CORDIC table.
+
+With P the expected PDoA in 2^-16 cycle, ANGLE must lie between the
+arcsines of S (P - B) / 65536 and S (P + B) / 65536, with S the SPACING
+written (2.0 unless a test writes another), each limited to +-32,767 /
+32,768 as the unit limits the sine, and widened by 24 units for the
+square root and the CORDIC. P gives sin(theta) / S when AOA_CAL holds the
+ports' RF offset. Apart from the channel, ANGLE must follow from PDOA and
+SPACING by the rules of the interface specification (section 5.12.2),
+computed in floating point, within 24 units, and AOA_CLIP must follow
+exactly from the integer rounding of the sine. MAG1 / MAG0 must lie within
+1.068 x 10^(5 s / 20) x (1 + 5 sigma) of one. 1.068 is the largest error of
+the max + 3/8 min estimate. s is the largest shift in samples between the
+path's places on the two ports' segments, 1/16 sample of port 1's lead plus
+the clock drift over 5,120 samples for two segments or 7,680 for four, and
+5 dB per sample follows the losses that the AoA unit description (section
+3) gives for a quarter and a half sample. A calibration run's MEAN must lie within B of the RF
+offset and its COHERENCE must be at least floor(256 cos(2 pi B / 65536))
+- 2, because every phasor lies within B of the offset. The trailer's
+ANGLE, AOA_CLIP and AOA_INVALID must equal RX_AOA.ANGLE and RX_STS bits
+26 and 25, and an invalid or non-AoA frame must give zero fields.
+
+A watch records every change of B's o_ant_sel with the index of the
+first clock that shows it. In an AoA frame the changes must be exactly
+those of interface specification, section 5.12.1, each in a clock whose
+lane-0 index lies from x_s - 493 to x_s - 485, where x_s is computed
+from the true arrival of the SFD reference. The spec's window is x_s -
+490 to x_s - 488 around the tracked sfd_idx, and 3 samples on each side
+are allowed for the tracked index against the true arrival. After an
+abort or a TX start on B, o_ant_sel must be on the frame's port from the
+clock after the access clock.
+
+3.2 Angle-of-arrival results
+----------------------------
+
+``make test-sim`` with the fifteen top_aoa entries and top_model_check
+(31 runs) passed on commit 6a6815a with the testbench of ddb151a. Over the
+88 valid frames of those runs the largest PDoA error was 0.48 of its
+budget (top_aoa_angles_n4, seed 1), and the 192 changes of o_ant_sel lay
+from 2.5 samples before to 0.5 samples after x_s - 488 of the true SFD
+reference, inside the window of section 3.1.
+
+The checks were shown to fail with deliberate test bugs, applied to copies
+of the testbench in the build folder and run by hand on
+top_aoa_angles_n4, seed 1. These are deliberate test bugs and are not
+part of any test list. The runs are given in the following table.
+
+==============  =======================================  ==================================================
+Copy            Test bug                                 Result
+==============  =======================================  ==================================================
+mub_tb_pkg.sv   port 1's phase turned the other way      Failed in every frame, PDOA +28,321 at -60
+                                                         degrees against -28,378 within 102, and ANGLE
+                                                         outside its range
+mub_tb_pkg.sv   the ADC kept on port 0 whatever          Failed in every frame, PDOA near +11,800, which
+                o_ant_sel shows                          is a raw PDoA of zero less the AOA_CAL of -65
+                                                         degrees
+tb_top_aoa.svh  o_ant_sel expected at x_s - 503          Failed in every frame, each change 9.4 to 11.4
+                instead of x_s - 512                     samples outside the window
+==============  =======================================  ==================================================
 
 4 Known issues and gaps
 =======================
@@ -410,6 +608,27 @@ not checked at the top level. top_sts_attack_field carries a known issue,
 because on its first seed a signal sent in place of the STS chips cancels
 the correlator's present energy reference, and the frame passes without
 the key.
+
+The following items of the angle-of-arrival unit are not checked at the
+top level. The AoA unit's own tests compare its arithmetic with the
+reference model bit for bit, and the top level compares ANGLE with PDOA in
+floating point within 24 units only.
+
+* Calibration requests in the same clock: a START in the clock of a
+  result or of a completion, and a write of AOA_CAL in the clock of a
+  LOAD. LOG2N values from 9 to 15 are read back but their effect (runs of
+  256 frames) is not run.
+* A result dropped by tl.abort or the next frame's SFD, and a frame that
+  cannot reserve its trailer but counts in a calibration run.
+* A delay difference between the two ports' signal paths, multipath and
+  a SPACING other than 2.0 and 3.0. The channel's ports differ only by
+  the geometry's lead of at most 1/16 sample and their RF phase and gain.
+* The tracked sfd_idx is not visible at the ports, so the window of
+  o_ant_sel allows 3 samples on each side of the interface
+  specification's, and a change one clock late could pass.
+* The budget's sigma is computed from the channel's noise and an
+  allowance for the converters' rounding, not measured. The largest
+  error seen was under half the budget (section 3.2).
 
 The following items are not yet checked in this list.
 
