@@ -328,7 +328,6 @@ module mub_acq_ctrl
   logic                         pair_neg;
   logic                         pair_b_neg;
   logic         [SFD_PAIRS-1:0] hist_nxt;
-  logic         [SFD_PAIRS-1:0] weak_nxt;
   logic         [          3:0] agree;
   logic                         sfd_match;
   logic signed  [   FRAC_W+4:0] pos_err;
@@ -349,8 +348,10 @@ module mub_acq_ctrl
   assign pair_neg   = (pair_num_r >= 8'(EST_PAIR)) && raw_dot_r5[2*REF_W];
   assign pair_b_neg = beta0_neg_r ^ !pair_num_r[0];
   assign hist_nxt   = {hist_r[SFD_PAIRS-2:0], pair_neg};
-  assign weak_nxt   = {weak_hist_r, raw_weak_r5};
-  assign sfd_match  = (pair_num_r >= 8'(EST_PAIR)) && (agree >= 4'(SFD_MIN_AGREE));
+  // The eight SFD pairs must each keep at least half the track's level, so
+  // that the random and weaker correlations of a data section are refused
+  assign sfd_match  = (pair_num_r >= 8'(EST_PAIR)) && (agree >= 4'(SFD_MIN_AGREE))
+                    && (weak_hist_r == '0) && !raw_weak_r5;
   assign in_search  = state_r inside {ST_IDLE, ST_SEARCH, ST_CAND, ST_CONFIRM};
   assign pos_err    = (FRAC_W + 5)'(i_trk_pos) - (FRAC_W + 5)'(pos_r);
   assign pos_step   = POS_W'(PAIR_SAMPLES) <<< FRAC_W;
@@ -437,14 +438,10 @@ module mub_acq_ctrl
     end
   end
 
-  // SFD pairs that keep the pattern's sign and at least half the track's
-  // level. A weak pair counts as a wrong sign, so noise can take one of the
-  // eight pairs at -15 dB per sample, while data sections, whose random
-  // correlations are often weak, still need seven good pairs.
   always_comb begin
     agree = '0;
     for (int i = 0; i < SFD_PAIRS; i++) begin
-      agree = agree + 4'(hist_nxt[i] == SFD_HIST[i] && !weak_nxt[i]);
+      agree = agree + 4'(hist_nxt[i] == SFD_HIST[i]);
     end
   end
 
