@@ -514,11 +514,11 @@ The plan of the angle-of-arrival unit (interface specification, section
 5.12) was reviewed before its design work against the requirements, the
 released design and the secure-ranging unit. The reviewer worked the
 cases below from the documents, without simulation. Its findings are
-given in the following table. The tests named without a note passed in
-make test-sim at commit a7c829b (unit_aoa, host_aoa and rx_aoa) and
-5d31259 (unit_sts), and in the reference model's pytest suite at
-a7c829b. A test marked "to be run" exists but had not run on the design
-with mub_aoa when this table was written.
+given in the following table. The tests named in it passed in make
+test-sim at commit a7c829b (unit_aoa, host_aoa and rx_aoa), 5d31259
+(unit_sts) and 6a6815a (the top_aoa and top_sts tests, on a clean
+copy), and in the
+reference model's pytest suite at a7c829b.
 
 .. list-table::
    :header-rows: 1
@@ -544,9 +544,9 @@ with mub_aoa when this table was written.
        test_noise_free_angle_from_the_correlations of the reference
        model's test_aoa.py, sts_rx_aoa_* (lag values of both instances
        at t_m against the model, sts_rx_aoa_late_peak and
-       sts_rx_aoa_last_lag at the end of the window). To be run:
-       top_aoa_angles_n2, top_aoa_angles_n4 and their _port1 forms
-       (MAG1 against MAG0). No test has a cable delay between the ports
+       sts_rx_aoa_last_lag at the end of the window), top_aoa_angles_n2,
+       top_aoa_angles_n4 and their _port1 forms (MAG1 against MAG0). No
+       test has a cable delay between the ports
    * - A2
      - Port O is disconnected, or a jammer sends only during the O
        segments. Instance R passes, so the angle of noise is reported as
@@ -559,8 +559,7 @@ with mub_aoa when this table was written.
      - aoa_random and aoa_edges (other_ok clear gives AOA_INVALID and
        zero fields), aoa_cal_log2n (invalid frames between the counted
        ones do not count), sts_rx_aoa_other_noise,
-       sts_rx_aoa_other_weak and sts_rx_aoa_seg1. To be run:
-       top_aoa_other_port (port O dead, STS passes, AOA_INVALID)
+       sts_rx_aoa_other_weak, sts_rx_aoa_seg1 and top_aoa_other_port (port O dead, STS passes, AOA_INVALID)
    * - A3
      - A frame that is not an AoA frame. Its STS result, delayed by one
        clock in the AoA unit, met an abort in the next clock and was
@@ -574,9 +573,8 @@ with mub_aoa when this table was written.
        before it closes the frame as before the STS result (interface
        specification, sections 5.12.2 and 5.12.5).
      - aoa_random and aoa_edges (results of other frames in the same
-       clock, zero AoA fields), aoa_clear, rx_aoa. To be run:
-       top_aoa_commit, top_aoa_abort and the top_sts_* tests on the
-       design with mub_aoa
+       clock, zero AoA fields), aoa_clear, rx_aoa, top_aoa_commit,
+       top_aoa_abort, top_aoa_no_sts and every top_sts test
    * - A4
      - theta = +30 degrees. The plan gave port 1 a later delay and a
        leading phase, which contradict each other, so two channel models
@@ -587,8 +585,8 @@ with mub_aoa when this table was written.
        phase leads, and both channel models follow it.
      - test_port_taps_follow_the_geometry and
        test_noise_free_angle_from_the_correlations of the reference
-       model's test_aoa.py. To be run: top_aoa_angles_* (-60 to +60
-       degrees, both frame ports)
+       model's test_aoa.py, top_aoa_angles_* (-60 to +60 degrees, both
+       frame ports)
    * - A5
      - A calibration run of equal phases. COHERENCE divided the
        CORDIC's x output by the gain once instead of twice and read 421,
@@ -600,7 +598,7 @@ with mub_aoa when this table was written.
      - aoa_cal_log2n and aoa_cal_meet against the model,
        test_coherence_formula and
        test_coherence_of_equal_and_spread_phases of the reference
-       model's test_aoa.py. To be run: top_aoa_calibration
+       model's test_aoa.py, top_aoa_calibration
    * - A6
      - LOG2N = 12 wraps the 26-bit sums after 1,244 frames. A write of
        LOG2N during a run could leave the run waiting for a count it has
@@ -610,7 +608,7 @@ with mub_aoa when this table was written.
      - aoa_cal_log2n, aoa_cal_meet (LOG2N and LOAD written in every clock
        but the start), host_aoa (LOAD and LOG2N as written, 15
        unclamped), test_calibration_run_states of the reference model's
-       test_aoa.py. To be run: top_aoa_regs
+       test_aoa.py, top_aoa_regs
    * - A7
      - START in the clock of a frame's sum, START in the clock of a
        completion, a frame with no packet and a frame that began before
@@ -621,7 +619,7 @@ with mub_aoa when this table was written.
      - aoa_cal_meet (START in the computation, the output clock, between
        completion and done and in the done clock), host_aoa (LOAD
        against a write of AOA_CAL, DONE after START, a completion in the
-       START's access clock and in the cal_start clock). To be run:
+       START's access clock and in the cal_start clock),
        top_aoa_calibration, top_aoa_regs
    * - A8
      - RX_AOA loaded straight from the AoA unit changed before RX_STS
@@ -634,8 +632,8 @@ with mub_aoa when this table was written.
        26 of RX_STS.
      - host_aoa (the registers load in the clock after the packet, hold
        without one, zero for other frames), rx_aoa (trailer fields, an
-       abort before and after the result, a close by the next SFD). To
-       be run: top_aoa_abort and every top_aoa_* test
+       abort before and after the result, a close by the next SFD),
+       top_aoa_abort and every top_aoa test
    * - A9
      - The half-turn start negated a prescaled -2^30 into an overflow,
        a 180 degree error. The conjugation, the CORDIC width, the table,
@@ -660,8 +658,8 @@ with mub_aoa when this table was written.
        whose pattern cancels the linear part.
      - test_residual_carrier_offset of the reference model's test_aoa.py
        (605 units of PDoA with the port's sign for two segments, none
-       for four). To be run: make target-aoa at N_seg 2 with both frame
-       ports
+       for four), make target-aoa on commit b2e734f at N_seg 2 with both
+       frame ports (doc/results.rst, section 8.2)
    * - A11
      - An ordinary STS frame. Instance O, idle, took no chips, and an
        assertion of equal takes would fire. A mask that gated the takes
@@ -682,8 +680,7 @@ with mub_aoa when this table was written.
        the bank's port from the clock after the TX command's access
        clock.
      - host_aoa (the swap only in RX_FRAME, the bank's port in the clock
-       of tx_cmd.start, assertion a_tx_on_own_port). To be run:
-       top_aoa_tx_start
+       of tx_cmd.start, assertion a_tx_on_own_port), top_aoa_tx_start
    * - A13
      - The way port O's lag is read was not given, and a third read-out
        would leave little margin to tl.release_fe.
@@ -694,8 +691,8 @@ with mub_aoa when this table was written.
        against about 339 to tl.release_fe (AoA unit description,
        section 6).
      - every frame test of unit_aoa (69 clocks exactly), every
-       sts_rx_aoa test (lag values in the clock of the STS result). To
-       be run: every top_aoa_* test, which needs the packet
+       sts_rx_aoa test (lag values in the clock of the STS result), and
+       every top_aoa test, which needs the packet
    * - A14
      - The drift-correction K of a masked segment set, the quality bound
        and the miss rate of an AoA frame of two segments were not given.
