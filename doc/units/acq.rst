@@ -339,8 +339,34 @@ The top-level test top_rx_hdr_gap_low plays a 500-octet rate-0 frame with
 a wrong HCS at a detection threshold of 768 (three times the noise mean).
 Before the level check of section 6 it found 5 false SFDs in 77 tracks on
 the data section, each giving a trailer-only packet. With the check it
-found none in the 80 tracks of one run (seed 1). The probability of a
-false SFD on data was not measured further.
+found none in the 80 tracks of one run (seed 1). In the pair record of
+section 10, seeds 1 to 10 gave 6 false SFDs in 888 tracks on data, about
+one in 150.
+
+The level test can also refuse a real SFD. At -15 dB per sample noise
+takes an SFD pair under half the track's level now and then, and the
+frame then ends at the SFD time-out. This lost frame 1 of make
+target-ts-offset seed 4008 at 0, 0 ppm on commits 82e2a46 and 8d8f56f,
+whose fifth SFD pair measured 0.48 of the level with all eight signs
+right. The test acq_weak_sfd_pair replays that frame and is a known issue.
+
+A rule that counts a weak pair as a wrong sign, so that seven of the eight
+pairs must carry the pattern's sign and half the level, delivers the frame
+(commit 101d9a3, since reverted). On commit d370b57, which held it, make
+target-ts-offset delivered all 300 frames and passed at every offset pair,
+and make target-ts and target-ts-multipath gave the figures of 8d8f56f,
+with the same two SHORT_EST runs of target-ts-multipath.
+Applied to the pair record, it found every SFD that the present rule
+found, and 8 false SFDs on data instead of 6. A rerun of
+top_rx_hdr_gap_low with seeds 1 to 10 on that rule, recorded in the same
+way, gave 7, and top_rx_hdr_gap (seeds 1 to 3) gave none under either
+rule.
+
+A bound of twice the level as a second way for a pair to fail would have
+removed 4 of those 8 false SFDs. In 24 of the 900 timestamp tracks of the
+record a pair exceeded 1.8 times the level, at pair_num 2 to 5 before the
+level had settled in all but one (pair_num 8), so a late acquisition could
+lose its SFD to such a bound. Neither rule is in the design.
 
 At -15 dB per sample the confirmation can miss the detected path's next
 a peak, and the search then confirms two pairs later. With 16 preamble
@@ -414,6 +440,11 @@ acq_sts                    STS frames of 1, 2 and 4 segments with the frame chec
                            release_fe within three clocks of the front end passing
                            sfd_idx + 5120 N_seg + 1,023 with no rxhdr, then a frame
                            with a header released on rxhdr.end_idx
+acq_weak_sfd_pair          the recorded front-end output of a frame at -15 dB per
+                           sample with one weak SFD pair (below). The frame checks
+                           against the float receiver's references except the
+                           release, one acquisition and no time-out, and at least one
+                           weak pair among the eight SFD pairs. Known issue (section 9)
 =========================  ============================================================
 
 The frame checks are: every tracked peak within one sample of the
@@ -445,6 +476,37 @@ estimate. Before the comparison of own peaks between pairs,
 acq_capture_aligned (seed 1) kept the weak track on the strong frame with
 the weak frame's pair count until the SFD time-out, and the strong
 frame's SFD was not found.
+
+A replay test drives acquisition with a recorded front-end output in
+place of the front end's, at the front end's own sample indices, which
+start at 0 after reset as in the recording device. The case of
+acq_weak_sfd_pair in dv/tests/cases/acq_weak_sfd_pair is frame 1 of make
+target-ts-offset seed 4008 at 0, 0 ppm, recorded by a tb_targets run of
+that seed on tb_targets_fe.f and cut two pairs after the SFD.
+dv/unit/acq/fe_case.py writes the case from the record. The
+floating-point receiver of dv/model acquires the frame from the same
+samples and gives the references: the start of the first preamble pair
+(214.703 samples, refined with the four-sample centroid of section 4) and
+the SFD on pair 16. It also decodes the PHY header with a good HCS. The
+replay reproduced the recording device's track pair for pair, with the
+same peaks and carrier words. The fifth SFD pair (frame pair 20, pair_num 19) measured
+0.48 of the track's level, and the float receiver saw the same pair at
+0.49 of the mean pair magnitude. The SFD was refused and the frame ended
+at the SFD time-out. With the rule of commit 101d9a3 (section 9) the test
+passed: every tracked peak lay within 0.08 sample of the references, and
+sfd_idx with its fraction was 49,366.625 against 49,366.703.
+
+The pair record used in section 9 was made outside the make targets. The run
+lists of target-ts, target-ts-multipath and target-ts-offset (900 frames
+at -15 dB per sample) and top_rx_hdr_gap_low with seeds 1 to 10 were run
+on commit b4842a3, whose acquisition unit is that of 8d8f56f, with a
+monitor bound into the testbench that recorded the sign, level test,
+magnitude and level of every tracked pair. In the SFD windows of the 900
+frames the pair magnitude was 1.01 times the track's level on average,
+with a standard deviation of 0.15. The lowest was 0.48 (the frame above)
+and the next 0.53, and no SFD pair had a wrong sign. A false SFD on data
+was told from a real one by the track's level, which was under 2,000 on
+data and over 20,000 on the frames at 15 dB per sample.
 
 Before the comparison with the rest of the pair, acq_capture (seed 1)
 kept the weak track on the strong frame's sidelobe until the SFD time-out.
