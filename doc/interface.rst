@@ -899,9 +899,8 @@ over the frame, such as that of a residual carrier offset. With two
 segments it does not cancel. A residual offset of 1.8 kHz, the largest
 seen at -15 dB per sample in the acquisition tests (acquisition unit
 description, section 9), turns the 5,120 samples between the two
-segments into 3.3 degrees of PDoA,
-with a sign that depends on the frame's port. Four segments are therefore
-recommended for AoA frames.
+segments into 3.3 degrees of PDoA, with a sign that depends on the
+frame's port. Four segments are therefore recommended for AoA frames.
 
 The chips of segment s start at sample x_s = sfd_idx + 1024 + 5120 s,
 where sfd_idx is the SFD reference sample of the tracked path (STS unit
