@@ -57,6 +57,7 @@ module mub_host_regs
   logic        wr_en;
   logic        rd_en;
   logic [11:0] addr;
+  logic [ 3:0] strb;
   logic [31:0] strb_mask;
   logic [31:0] wdata_masked;
   logic        addr_valid;
@@ -76,7 +77,10 @@ module mub_host_regs
   assign addr = {i_paddr[11:2], 2'b00};
   assign wr_en = access && i_pwrite && addr_valid && addr_writable && !cfg_refused;
   assign rd_en = access && !i_pwrite && addr_valid && !cir_re_hold && !cir_re_refused;
-  assign strb_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
+  // Strobes are zero outside an access, so an unknown PSTRB between accesses
+  // stays out of the write paths of a gate-level netlist
+  assign strb = access ? i_pstrb : 4'b0000;
+  assign strb_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   assign wdata_masked = i_pwdata & strb_mask;
 
   // ===========================================================================
@@ -503,15 +507,15 @@ module mub_host_regs
       rx_sts_ctr_r     <= '0;
     end else begin
       frames_r <= count_next(
-          frames_r, i_rx_evt.frame_done, counts_wr && i_pstrb[RX_COUNTS_FRAMES_LSB/8]
+          frames_r, i_rx_evt.frame_done, counts_wr && strb[RX_COUNTS_FRAMES_LSB/8]
       );
       hdr_errors_r <= count_next(
-          hdr_errors_r, i_rx_evt.hdr_err, counts_wr && i_pstrb[RX_COUNTS_HDR_ERRORS_LSB/8]
+          hdr_errors_r, i_rx_evt.hdr_err, counts_wr && strb[RX_COUNTS_HDR_ERRORS_LSB/8]
       );
       false_alarms_r <= count_next(
-          false_alarms_r, i_acq_evt.sfd_timeout, counts_wr && i_pstrb[RX_COUNTS_FALSE_ALARMS_LSB/8]
+          false_alarms_r, i_acq_evt.sfd_timeout, counts_wr && strb[RX_COUNTS_FALSE_ALARMS_LSB/8]
       );
-      drops_r <= count_next(drops_r, i_rx_evt.dropped, counts_wr && i_pstrb[RX_COUNTS_DROPS_LSB/8]);
+      drops_r <= count_next(drops_r, i_rx_evt.dropped, counts_wr && strb[RX_COUNTS_DROPS_LSB/8]);
       if (i_ts.valid) begin
         rx_ts_r         <= i_ts.ts;
         rx_ts_invalid_r <= i_ts.invalid;
