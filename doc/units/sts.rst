@@ -483,6 +483,8 @@ sts_rx_aoa_wrong_key      the receiver's key one bit off in an AoA frame, path
 sts_rx_aoa_late_peak      a path at lag +6, whose peak settles after the last
                           turn of the second pass
 sts_rx_aoa_last_lag       a path at lag +7, whose peak falls back to +6
+sts_rx_aoa_edge_path      a path at lag +8, so only lag +7 crosses the threshold
+                          and the peak falls back to +6, failing on its quality
 sts_rx_aoa_abort_gap      an abort in the gap before a later segment, no result,
                           then the frame in full
 sts_rx_aoa_abort_readout  an abort in the read-out of an AoA frame, then the
@@ -494,7 +496,7 @@ sts_rx_aoa_randinit       sts_rx_aoa_seg4_port0 from a random two-state start of
 The 31 sts_rx runs passed at b89d66b in make test-sim TESTS=unit_sts, and
 all 50 of unit_sts passed on a clean copy of a73b33d. With the two
 correlators, all 67 runs of make test-sim TESTS=unit_sts passed at
-5d31259. In the coverage
+5d31259, and all 68 with sts_rx_aoa_edge_path at 3035d8e. In the coverage
 build of make coverage, run through its script
 (dv/coverage/run_coverage.py) with the list unit_sts alone and the first
 seed of each entry at b89d66b, mub_sts and mub_sts_corr reached 100 % of
