@@ -33,6 +33,13 @@ rises, so an access held over reset completes in the first clock after
 it. PSLVERR and the zero read data follow the interface specification,
 section 5.1.
 
+The byte strobes are forced to zero outside an access phase, and the
+command bits, every register write and the RX_COUNTS clears take the
+forced strobes. Without this, synthesis of the whole design merged PSTRB
+into the command logic in a form that kept an unknown PSTRB between
+accesses alive in the sequencer state of a gate-level simulation that
+starts from unknown flops (dv/gate/tb_gate_xstart.sv).
+
 3 Channel estimate readout
 ==========================
 
