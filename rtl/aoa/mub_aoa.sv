@@ -217,6 +217,7 @@ module mub_aoa
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifndef SYNTHESIS
   // Clocks since the held result's i_sts_res.valid
   int age_r;
 
@@ -243,5 +244,6 @@ module mub_aoa
 
   segments_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_r |-> seg_r != 2'd3);
+`endif
 
 endmodule

@@ -179,6 +179,7 @@ module mub_aoa_cal
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifndef SYNTHESIS
   // Clocks since the result that completed the count, and whether its
   // completion is still due
   int   since_r;
@@ -215,5 +216,6 @@ module mub_aoa_cal
 
   done_inside_run_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> busy_r && !counting_r);
+`endif
 
 endmodule
