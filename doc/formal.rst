@@ -9,7 +9,8 @@ The proofs cover the control blocks whose faults simulation finds least
 easily: the transmit packet FIFO, the RX buffer and its stream output, the
 commit of the configuration banks, the APB4 port of the host with the
 wait states of the channel estimate readout, the chip buffer of the STS
-generator and the host's STS key and counter values. Each proof has its own folder
+generator, the host's STS key and counter values and the control of the
+angle-of-arrival unit. Each proof has its own folder
 below dv/formal with a SymbiYosys job. The tx_fifo and rx_buf folders also
 hold the harness modules, which the proofs tx_fifo_space, rx_buf_space,
 rx_stream and rx_close share, each selecting its own group of properties by
@@ -32,8 +33,8 @@ replaced by a formal model whose output byte is free in every clock, so
 the cipher's results are arbitrary blocks and the AES core keeps only its
 own round control.
 
-Every harness asserts reset in its first clock. Only the apb and host_cir
-proofs also assert reset at arbitrary later clocks.
+Every harness asserts reset in its first clock. Only the apb, host_cir and
+aoa proofs also assert reset at arbitrary later clocks.
 
 An induction whose invariants the solver cannot decide together may be
 split into parts. Each invariant then carries a part name as an attribute,
@@ -94,6 +95,7 @@ sts_gen         mub_sts_gen with              k-induction, 20    PASS         81
                 mub_sts_aes, free S-box
 host_sts        mub_host_bank, STS key and    k-induction, 6     PASS         44 s
                 counter values
+aoa             mub_aoa, full size            k-induction, 4     PASS         3 s
 ==============  ============================  =================  ===========  ========
 
 The sts_gen figure is from one ``make formal-sts_gen`` run on a machine
@@ -102,7 +104,9 @@ fresh clone of commit 4663e8d, with four job slots at a load average of 15
 to 23, all twelve proofs and the 23 SVA reruns passed again, and the
 formal step took 474 s of wall time and 284 processor seconds. host_sts
 landed after that run. Its figure is from one ``make formal-host_sts`` run
-from a fresh clone of commit 6f9855d, under a similar load.
+from a fresh clone of commit 6f9855d, under a similar load. The aoa figure
+is from one ``make formal-aoa`` run on the commit that added the proof,
+in which ``make formal`` passed as a whole.
 
 Every proof and SVA rerun passed again in the CI run (.ci/run) of commit
 92877fd, whose RTL is that of release 1.0, in 219 processor seconds. The
@@ -454,6 +458,74 @@ a counter value changes only by its own load or advance and the key only
 by its load, and that an advance never wraps V[31:0] nor changes
 V[127:32].
 
+3.12 Angle-of-arrival unit
+--------------------------
+
+aoa takes mub_aoa at full size with all its modules, the arithmetic
+included, and nothing is cut or replaced. The bank, the receive commands,
+the timeline, the sample index, the AoA controls, the lag values and the
+STS results are free in every clock, and reset is free after the first
+clock. The only assumption is the STS unit's own rule: mub_sts gives at
+most one result between two clears (rx_cmd.abort, tl.abort or
+tl.frame_start), because it accepts one SFD per frame and its clear
+drops the search (STS unit description, section 4.2). A result in a
+clear's clock is allowed, although mub_sts never gives one, so the
+assumption is wider than the STS unit's behaviour.
+
+The harness keeps a model of the frame, the held result, the calibration
+run and the antenna swap, written from the AoA unit description
+(sections 2, 5, 6 and 8.2) with AOA_LATENCY = 69 and AOA_CAL_LATENCY = 21.
+A tl.frame_start starts an AoA frame when the bank has sts_mode and
+aoa_mode set and rx_cmd.abort is low in the same clock, as in mub_sts.
+The model counts a result for a run in progress when o_res.valid,
+o_aoa.frame and not o_aoa.invalid are seen outside a cal_start clock and
+fewer than 2^n results have counted. The properties are given in the
+following table.
+
+================  ==========================================================
+Topic             Property
+================  ==========================================================
+Result time       In an AoA frame o_res.valid is high exactly 69 clocks
+                  after a result accepted in that frame (i_sts_res.valid
+                  outside a clear's clock), unless a clear comes between.
+                  It is never high at other clocks, never high in a clear's
+                  clock and never high twice for one accepted result.
+Result fields     The passed-on STS fields equal those of the accepted
+                  result. o_aoa.frame equals o_res.valid, o_aoa.invalid is
+                  set exactly for a one-segment frame, a failed STS check
+                  or a clear other_ok, and PDOA, ANGLE, AOA_CLIP, MAG0 and
+                  MAG1 are zero when invalid is set or no result is given.
+Other frames      In a frame that is not an AoA frame, and before any
+                  frame, o_res equals i_sts_res in the same clock and o_aoa
+                  is zero.
+Count             The unit adds a phasor to the sums exactly when the model
+                  counts a result, so a run counts at most 2^n results.
+Completion        o_cal.done is high exactly 21 clocks after the result
+                  that completed the count, once, unless a cal_start comes
+                  between or in that clock, which drops it. o_cal.load is
+                  done with LOAD latched.
+Busy              o_cal.busy is high from the clock after a cal_start up to
+                  and including the clock of the run's done.
+Swap count        o_ant_swap changes at most twice between two clears,
+                  not counting the change made by a clear or reset.
+Swap clear        o_ant_swap is low in the clock after a clear or reset,
+                  and low in every clock of a frame that is not an AoA
+                  frame or has one segment.
+Swap time         A change that no clear or reset makes falls exactly in
+                  the clock after the clock that carries sample x_0 - 512
+                  and x_1 - 512 (two segments) or x_1 - 512 and x_3 - 512
+                  (four segments), counted from the clock after the frame's
+                  first SFD.
+================  ==========================================================
+
+The induction rests on invariants that tie the unit to the model: the
+frame, segment and SFD registers, the held result and its invalid flag,
+the state of mub_aoa_phase with its step, CORDIC and square root counters
+at every clock of the 69-clock schedule, the calibration run's count,
+n, LOAD and pipeline at every clock of the 21-clock completion, and the
+swap's index, step and remaining changes. With them a depth of 4 clocks
+closes.
+
 4 Known failures
 ================
 
@@ -468,9 +540,9 @@ RTL makes the proof fail (section 6).
 
 Every property above that can be written without the harness's model is
 also a concurrent assertion, either in the RTL or in a checker bound into
-the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 27 unit test
-runs of the transmit path, the receive back end, the host and the STS
-generator with the checkers bound in. sva_host_aoa and sva_rx_aoa, the
+the RTL by dv/formal/sva. dv/formal/sva/tests.yaml reruns 34 unit test
+runs of the transmit path, the receive back end, the host, the STS
+generator and the AoA unit with the checkers bound in. sva_host_aoa and sva_rx_aoa, the
 AoA register and AoA frame tests with the checkers bound in, were added
 with the AoA fields of the host and the receive back end. The 16 runs of the first three
 passed in the simulator in the run of section 3.1, all 23 but sva_host_sts
@@ -513,7 +585,24 @@ sts_gen         f_chip_order_first, f_chip_order_second, f_counter_order,
 host_sts        f_sts_request, f_sts_flags_taken, f_sts_flags_kept,
                 f_sts_key, f_sts_tx_v, f_sts_rx_v, f_sts_no_wrap,
                 f_sts_loaded, f_sts_ready, f_sts_ok
+aoa             f_aoa_result_time, f_aoa_result_once,
+                f_aoa_no_result_at_clear, f_aoa_result_fields, f_aoa_flags,
+                f_aoa_invalid_zero, f_aoa_other_frame, f_cal_count,
+                f_cal_count_bound, f_cal_done, f_cal_load, f_cal_busy,
+                f_swap_changes, f_swap_low_after_clear, f_swap_aoa_only,
+                f_swap_time, and in the RTL one_result_at_a_time_a,
+                result_in_time_a, result_not_early_a, no_result_at_clear_a,
+                done_in_time_a, done_not_early_a
 ==============  =============================================================
+
+The AoA checker carries the proof's models and its assumption, the latter
+as f_aoa_one_result. Seven runs of the AoA unit tests carry it: random
+frames (300), the clears, the calibration runs of every LOG2N, the
+calibration meets and the antenna swap. The unit tests aoa_after_reset and
+aoa_overlap are not rerun, because both give STS results that the
+assumption excludes (several results with no frame, and a second result
+while one is held). f_aoa_one_result fired in aoa_after_reset as expected.
+All seven runs passed in the simulator when the proof was added.
 
 In simulation the order is checked on every chip. The STS checker keeps
 the bits of every block that left the core in a queue and compares each
@@ -595,6 +684,64 @@ receive counter's loaded state kept over a key load, and a room check one
 group of blocks short. f_sts_tx_v failed in sva_host_sts on the first of
 these copies.
 
+aoa was run against the 14 faulty copies of the AoA modules in the
+following table. These are deliberate test bugs as well. The same copies
+were simulated with the AoA checker bound in, in the unit test named in
+the last column (with 50 to 100 random or clear frames, or the calibration
+and swap tests). The last column gives the proof assertion that failed
+first and the checker properties that fired.
+
+========  ==================================  ====================================
+Result    Fault in the copy                   Proof assertion; checker (unit test)
+========  ==================================  ====================================
+UNKNOWN   ST_ABS goes to ST_SHIFT, one clock  phase state at its age;
+          early                               f_aoa_result_time (random)
+UNKNOWN   no ``!clear`` in the result         result time and no result at a
+                                              clear; f_aoa_no_result_at_clear,
+                                              f_aoa_result_time (clear)
+UNKNOWN   pending not cleared by the result,  phase state at its age; none fired
+          and ST_ANGLE back to ST_RADICAND    (random)
+UNKNOWN   phase sequence not cleared by a     phase idle without a held result;
+          clear                               f_aoa_result_time (clear)
+FAIL      AoA frame without aoa_mode          frame register; f_aoa_other_frame
+                                              (random)
+UNKNOWN   result counted in a cal_start       add equals the model's count;
+          clock                               f_cal_count (cal_meet)
+UNKNOWN   count compared before the add       finish at the model's completion;
+                                              f_cal_busy, f_cal_done, f_cal_load
+                                              (cal_log2n)
+UNKNOWN   done not dropped at cal_start       o_cal.done; f_cal_done (cal_meet)
+UNKNOWN   done held high                      done register, o_cal.done and load;
+                                              f_cal_done, f_cal_load (cal_log2n)
+UNKNOWN   busy cleared one clock early        busy register; f_cal_busy
+                                              (cal_log2n)
+UNKNOWN   swap kept at a clear                swap state, low after a clear, low
+                                              outside AoA frames; f_swap_aoa_only,
+                                              f_swap_low_after_clear (switch)
+FAIL      three swaps a frame                 remaining swaps; none fired (switch)
+FAIL      swaps in a one-segment frame        remaining swaps; none fired (switch)
+FAIL      swap lead of 509 samples            swap index; f_swap_time (switch)
+========  ==================================  ====================================
+
+The 4-clock base case reaches only the faults that show within 4 clocks
+of reset, and the induction step fails on the others, which ``make
+formal`` counts as a failure. The first failing assertion is then an
+invariant more often than the stated property. The harness leaves its
+invariants out when NO_INVARIANTS is defined. A bounded run of 10 clocks
+from reset made that way failed on the stated properties for the five
+faults that show within 10 clocks: the three swaps on the swap count and
+time, the one-segment swaps on the swap clear and time, the swap lead on
+the swap time, the frame without aoa_mode on the other-frame property and
+the kept swap on the swap clear. Bounded runs to 100 clocks, which the
+deeper faults need, were tried with both the smtbmc and abc bmc3 engines
+and did not pass 15 clocks in 40 s, so the simulation column stands in
+for them. The unit
+tests' own checks passed with the faults of the added count and the
+early busy, and only the checker caught them. Three faults were caught by
+the proof alone: the repeated result, which a clear of the next frame hid
+in the unit test, and the third swap and the one-segment swaps, whose
+swap samples lie past the end of every frame of the swap test.
+
 The bound checkers of section 5 were checked the same way. A checker
 asserting that TREADY is always low failed in sva_tx_lengths, and
 f_apply_once with its consequent inverted failed in sva_host_commit. The
@@ -617,7 +764,7 @@ The following was not proved:
 * the abort progress of mub_acq, mub_cir, mub_fp and mub_rake, and the
   re-arm within 333 cycles at the top level (only the sequencer's abort, the
   RX closer bound and the abort of mub_rx are proved);
-* reset in mid-operation, except in the apb and host_cir proofs;
+* reset in mid-operation, except in the apb, host_cir and aoa proofs;
 * the read port's latency of 4 clocks, which host_cir assumes and which
   only the concurrent assertion response_a of mub_cir_read checks in
   simulation, and the readout with mub_cir connected, whose wait bound is
@@ -626,5 +773,13 @@ The following was not proved:
   CIR_CTRL.BIN, which the unit and top-level tests check;
 * the AES-128 result itself, which the proof leaves free and the unit tests
   compare with the reference model;
+* the values of the AoA result and the calibration (PDOA, ANGLE, MAG0,
+  MAG1, AOA_CLIP, MEAN and COHERENCE), which the AoA unit tests compare
+  with the model. aoa proves only that they are zero where the interface
+  specification requires it;
+* the antenna swap against a real sample stream, in which tl.sfd comes
+  before sample x_0 - 512 (STS unit description, section 4.2). aoa leaves
+  the sample index free, and a swap sample that has already passed at
+  the SFD is missed until the index wraps;
 * the generator of the transmit path inside mub_tx, and the receive side of
   the STS unit.

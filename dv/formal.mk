@@ -7,7 +7,7 @@ FORMAL_PROOFS  ?= $(filter-out mutants,$(notdir $(patsubst %/,%,$(dir $(wildcard
 FORMAL_KNOWN   := dv/formal/known_issues.txt
 SBY            ?= sby
 PYTHON         ?= python3
-FORMAL_RTL     := $(wildcard rtl/common/*.sv rtl/tx/*.sv rtl/rx/*.sv rtl/host/*.sv rtl/sts/*.sv)
+FORMAL_RTL     := $(wildcard rtl/common/*.sv rtl/tx/*.sv rtl/rx/*.sv rtl/host/*.sv rtl/sts/*.sv rtl/aoa/*.sv)
 
 .PHONY: formal formal-rtl formal-sva
 
