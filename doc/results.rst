@@ -881,11 +881,14 @@ the calibration. A point is 4 runs of 25 frames.
 8.2 Results
 -----------
 
-The points were measured on commit b2e734f on 2026-12-21 from 03:48 to
-04:01 UTC, 12.6 minutes of wall time with two simulations at a time
+The points were measured on commit 3e29f87 on 2026-12-21 from 05:05 to
+05:13 UTC, 7.6 minutes of wall time with two simulations at a time
 (AOA_JOBS=2, where the target's default is three), on seeds 7001 to 7704.
-All 32 runs passed. The results are given in the following table, with
-every error in degrees. p95 is the 95th percentile of the angle error's
+All 32 runs passed. An earlier run on commit b2e734f, before the changes
+of the STS first-path unit (6a6815a) and the host's write strobes
+(123be21), from 03:48 to 04:01 UTC, wrote the same 1,088 lines of results,
+byte for byte. The results are given in the following table, with every
+error in degrees. p95 is the 95th percentile of the angle error's
 magnitude. The requirements set no target for these figures.
 
 ======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
