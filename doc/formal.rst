@@ -526,6 +526,12 @@ n, LOAD and pipeline at every clock of the 21-clock completion, and the
 swap's index, step and remaining changes. With them a depth of 4 clocks
 closes.
 
+The harness holds cover statements under the define COVERS. A cover run
+of 16 clocks made with them reached, within 14 clocks of reset, a result
+accepted in an AoA frame of four segments, a valid result held for 12
+clocks, a calibration run of one frame in progress, the swap to port O
+and both swaps of a frame, so the properties are not met vacuously.
+
 4 Known failures
 ================
 
@@ -685,62 +691,66 @@ group of blocks short. f_sts_tx_v failed in sva_host_sts on the first of
 these copies.
 
 aoa was run against the 14 faulty copies of the AoA modules in the
-following table. These are deliberate test bugs as well. The same copies
-were simulated with the AoA checker bound in, in the unit test named in
-the last column (with 50 to 100 random or clear frames, or the calibration
-and swap tests). The last column gives the proof assertion that failed
-first and the checker properties that fired.
+following table, which are deliberate test bugs as well. The proof column
+gives the result of ``make formal-aoa`` on the copy. Its 4-clock base case
+reaches only the faults that show within 4 clocks of reset, and for the
+others the induction step fails, which ``make formal`` counts as a
+failure. The assertion that fails first is then mostly an invariant.
+
+To see the stated properties fail, the harness can leave its invariants
+out (define NO_INVARIANTS), and each copy was also run as a bounded check
+from reset made that way, with the phase outputs (pdoa_r, clip_r, mag0_r,
+mag1_r and the CORDIC angle) cut to free values. A run to 10 clocks was
+enough for the faults that show early. For the others the assertions were
+checked only from the clock in which the fault first shows (sby option
+skip), because the checks of the earlier clocks, which hold no failure,
+did not finish within minutes. The third column gives the property of
+section 3.12 that failed and the clock of the failure, or 10 for the runs
+to 10 clocks. The same copies were simulated
+with the AoA checker bound in, in the unit test named in brackets (with
+50 to 100 random or clear frames, or the calibration and swap tests), and
+the checker properties that fired are listed.
 
 ========  ==================================  ====================================
-Result    Fault in the copy                   Proof assertion; checker (unit test)
+Proof     Fault in the copy                   Bounded run (clocks); checker (test)
 ========  ==================================  ====================================
-UNKNOWN   ST_ABS goes to ST_SHIFT, one clock  phase state at its age;
-          early                               f_aoa_result_time (random)
-UNKNOWN   no ``!clear`` in the result         result time and no result at a
-                                              clear; f_aoa_no_result_at_clear,
+UNKNOWN   ST_ABS goes to ST_SHIFT, one clock  result time (70); f_aoa_result_time
+          early                               (random)
+UNKNOWN   no ``!clear`` in the result         result time and no result at a clear
+                                              (71); f_aoa_no_result_at_clear,
                                               f_aoa_result_time (clear)
-UNKNOWN   pending not cleared by the result,  phase state at its age; none fired
-          and ST_ANGLE back to ST_RADICAND    (random)
-UNKNOWN   phase sequence not cleared by a     phase idle without a held result;
-          clear                               f_aoa_result_time (clear)
-FAIL      AoA frame without aoa_mode          frame register; f_aoa_other_frame
+UNKNOWN   pending not cleared by the result,  result time and result once (106);
+          and ST_ANGLE back to ST_RADICAND    none fired (random, clear,
+                                              cal_meet)
+UNKNOWN   phase sequence not cleared by a     result time (71); f_aoa_result_time
+          clear                               (clear)
+FAIL      AoA frame without aoa_mode          other frames (10); f_aoa_other_frame
                                               (random)
-UNKNOWN   result counted in a cal_start       add equals the model's count;
-          clock                               f_cal_count (cal_meet)
-UNKNOWN   count compared before the add       finish at the model's completion;
-                                              f_cal_busy, f_cal_done, f_cal_load
-                                              (cal_log2n)
-UNKNOWN   done not dropped at cal_start       o_cal.done; f_cal_done (cal_meet)
-UNKNOWN   done held high                      done register, o_cal.done and load;
+UNKNOWN   result counted in a cal_start       count (71); f_cal_count (cal_meet)
+          clock
+UNKNOWN   count compared before the add       completion (92); f_cal_busy,
                                               f_cal_done, f_cal_load (cal_log2n)
-UNKNOWN   busy cleared one clock early        busy register; f_cal_busy
-                                              (cal_log2n)
-UNKNOWN   swap kept at a clear                swap state, low after a clear, low
-                                              outside AoA frames; f_swap_aoa_only,
+UNKNOWN   done not dropped at cal_start       completion (92); f_cal_done
+                                              (cal_meet)
+UNKNOWN   done held high                      completion (93); f_cal_done,
+                                              f_cal_load (cal_log2n)
+UNKNOWN   busy cleared one clock early        busy (92); f_cal_busy (cal_log2n,
+                                              cal_meet)
+UNKNOWN   swap kept at a clear                swap clear (10); f_swap_aoa_only,
                                               f_swap_low_after_clear (switch)
-FAIL      three swaps a frame                 remaining swaps; none fired (switch)
-FAIL      swaps in a one-segment frame        remaining swaps; none fired (switch)
-FAIL      swap lead of 509 samples            swap index; f_swap_time (switch)
+FAIL      three swaps a frame                 swap count and swap time (10); none
+                                              fired (switch)
+FAIL      swaps in a one-segment frame        swap clear and swap time (10); none
+                                              fired (switch)
+FAIL      swap lead of 509 samples            swap time (10); f_swap_time (switch)
 ========  ==================================  ====================================
 
-The 4-clock base case reaches only the faults that show within 4 clocks
-of reset, and the induction step fails on the others, which ``make
-formal`` counts as a failure. The first failing assertion is then an
-invariant more often than the stated property. The harness leaves its
-invariants out when NO_INVARIANTS is defined. A bounded run of 10 clocks
-from reset made that way failed on the stated properties for the five
-faults that show within 10 clocks: the three swaps on the swap count and
-time, the one-segment swaps on the swap clear and time, the swap lead on
-the swap time, the frame without aoa_mode on the other-frame property and
-the kept swap on the swap clear. Bounded runs to 100 clocks, which the
-deeper faults need, were tried with both the smtbmc and abc bmc3 engines
-and did not pass 15 clocks in 40 s, so the simulation column stands in
-for them. The unit
-tests' own checks passed with the faults of the added count and the
-early busy, and only the checker caught them. Three faults were caught by
-the proof alone: the repeated result, which a clear of the next frame hid
-in the unit test, and the third swap and the one-segment swaps, whose
-swap samples lie past the end of every frame of the swap test.
+The unit tests' own checks passed with the faults of the added count and
+the early busy, and only the checker caught them. Three faults were
+caught by the proof alone: the repeated result, which the clear of the
+next frame hid in every unit test tried, and the third swap and the
+one-segment swaps, whose swap samples lie past the end of every frame of
+the swap test.
 
 The bound checkers of section 5 were checked the same way. A checker
 asserting that TREADY is always low failed in sva_tx_lengths, and

@@ -395,4 +395,19 @@ module formal_aoa
   end
 `endif
 
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+`ifdef COVERS
+  always_comb begin
+    if (rst_n) begin
+      cover (frame_r && sts_res.valid && !clear && seg_r == 2'd2);
+      cover (pending_r && age_r == 7'd12 && !invalid_r);
+      cover (busy_r && log2n_r == 4'd0);
+      cover (armed_r && swap);
+      cover (armed_r && changes == 3'd2);
+    end
+  end
+`endif
+
 endmodule
