@@ -565,7 +565,8 @@ clock after the access clock.
 ----------------------------
 
 ``make test-sim`` with the fifteen top_aoa entries and top_model_check
-(31 runs) passed on commit 6a6815a with the testbench of ddb151a. Over the
+(31 runs) passed on commit 6a6815a with the testbench of ddb151a, and again
+on commit 9166bca (the RTL of 3e29f87) with the same results. Over the
 88 valid frames of those runs the largest PDoA error was 0.48 of its
 budget (top_aoa_angles_n4, seed 1), and the 192 changes of o_ant_sel lay
 from 2.5 samples before to 0.5 samples after x_s - 488 of the true SFD
