@@ -8,3 +8,4 @@ mub_tb_pkg.sv
 mub_tb_rx_pkg.sv
 +incdir+.
 tb_top.sv
+tb_top_groups.sv

@@ -2,10 +2,17 @@
 // tb_top.sv : two-device testbench and top-level tests
 // =============================================================================
 
-module tb_top;
+module tb_top #(
+    parameter int GROUP = 0
+);
 
   timeunit 1ns;
   timeprecision 1ps;
+
+  // Test groups, one simulator build each (tb_top_groups.sv); any other
+  // GROUP runs the transmit, receive and register tests
+  localparam int GROUP_STS = 1;
+  localparam int GROUP_AOA = 2;
 
   import mub_tb_regs_pkg::*;
   import mub_tb_pkg::*;
@@ -977,51 +984,62 @@ module tb_top;
     start_devices();
     if (test_name.len() > 4 && test_name.substr(0, 3) == "aoa_") aoa_start();
 
-    case (test_name)
-      "tx_vectors":        test_tx_vectors();
-      "tx_delayed":        test_tx_delayed();
-      "tx_late":           test_tx_late();
-      "tx_wrap":           test_tx_wrap();
-      "tx_bad_length":     test_tx_bad_length();
-      "tx_commit_length":  test_tx_commit_length();
-      "tx_reset":          test_tx_reset();
-      "tx_abort":          test_tx_abort();
-      "loopback":          test_loopback();
-      "model_check":       test_model_check();
-      "regs":              test_regs();
-      "commit_timed":      test_commit_timed();
-      "rx_abort":          test_rx_abort();
-      "rx_reset":          test_rx_reset();
-      "rx_back_to_back":   test_rx_back_to_back();
-      "rx_errors":         test_rx_errors();
-      "rx_backpressure":   test_rx_backpressure();
-      "rx_drop_header":    test_rx_drop_header();
-      "rx_hdr_gap":        test_rx_hdr_gap();
-      "rx_short_est":      test_rx_short_est();
-      "sts_link":          test_sts_link();
-      "sts_back_to_back":  test_sts_back_to_back();
-      "sts_mismatch":      test_sts_mismatch();
-      "sts_commit":        test_sts_commit();
-      "sts_abort":         test_sts_abort();
-      "sts_then_data":     test_sts_then_data();
-      "sts_attack":        test_sts_attack();
-      "sts_regs":          test_sts_regs();
-      "sts_fp_window":     test_sts_fp_window();
-      "sts_reset":         test_sts_reset();
-      "sts_attack_field":  test_sts_attack_field();
-      "aoa_angles":        test_aoa_angles();
-      "aoa_calibration":   test_aoa_calibration();
-      "aoa_nseg1":         test_aoa_nseg1();
-      "aoa_mismatch":      test_aoa_mismatch();
-      "aoa_abort":         test_aoa_abort();
-      "aoa_reset":         test_aoa_reset();
-      "aoa_commit":        test_aoa_commit();
-      "aoa_no_sts":        test_aoa_no_sts();
-      "aoa_regs":          test_aoa_regs();
-      "aoa_other_port":    test_aoa_other_port();
-      "aoa_tx_start":      test_aoa_tx_start();
-      default:             fail($sformatf("unknown test '%s'", test_name));
-    endcase
+    // One bench a test group keeps the simulator's build of each group small
+    if (GROUP == GROUP_STS) begin
+      case (test_name)
+        "sts_link":          test_sts_link();
+        "sts_back_to_back":  test_sts_back_to_back();
+        "sts_mismatch":      test_sts_mismatch();
+        "sts_commit":        test_sts_commit();
+        "sts_abort":         test_sts_abort();
+        "sts_then_data":     test_sts_then_data();
+        "sts_attack":        test_sts_attack();
+        "sts_regs":          test_sts_regs();
+        "sts_fp_window":     test_sts_fp_window();
+        "sts_reset":         test_sts_reset();
+        "sts_attack_field":  test_sts_attack_field();
+        default:             fail($sformatf("unknown test '%s'", test_name));
+      endcase
+    end else if (GROUP == GROUP_AOA) begin
+      case (test_name)
+        "aoa_angles":        test_aoa_angles();
+        "aoa_calibration":   test_aoa_calibration();
+        "aoa_nseg1":         test_aoa_nseg1();
+        "aoa_mismatch":      test_aoa_mismatch();
+        "aoa_abort":         test_aoa_abort();
+        "aoa_reset":         test_aoa_reset();
+        "aoa_commit":        test_aoa_commit();
+        "aoa_no_sts":        test_aoa_no_sts();
+        "aoa_regs":          test_aoa_regs();
+        "aoa_other_port":    test_aoa_other_port();
+        "aoa_tx_start":      test_aoa_tx_start();
+        default:             fail($sformatf("unknown test '%s'", test_name));
+      endcase
+    end else begin
+      case (test_name)
+        "tx_vectors":        test_tx_vectors();
+        "tx_delayed":        test_tx_delayed();
+        "tx_late":           test_tx_late();
+        "tx_wrap":           test_tx_wrap();
+        "tx_bad_length":     test_tx_bad_length();
+        "tx_commit_length":  test_tx_commit_length();
+        "tx_reset":          test_tx_reset();
+        "tx_abort":          test_tx_abort();
+        "loopback":          test_loopback();
+        "model_check":       test_model_check();
+        "regs":              test_regs();
+        "commit_timed":      test_commit_timed();
+        "rx_abort":          test_rx_abort();
+        "rx_reset":          test_rx_reset();
+        "rx_back_to_back":   test_rx_back_to_back();
+        "rx_errors":         test_rx_errors();
+        "rx_backpressure":   test_rx_backpressure();
+        "rx_drop_header":    test_rx_drop_header();
+        "rx_hdr_gap":        test_rx_hdr_gap();
+        "rx_short_est":      test_rx_short_est();
+        default:             fail($sformatf("unknown test '%s'", test_name));
+      endcase
+    end
 
     // drain and final checks
     repeat (200) @(posedge dev_a.clk);
