@@ -6,7 +6,7 @@ Mirabilite-UWB synthesis and timing
 ======
 
 The whole design (mub_top) is synthesized for the ASAP7 PDK at 332.8 MHz
-and timed at the slow corner. Each of the nine units can also be
+and timed at the slow corner. Each of the ten units can also be
 synthesized alone under the same constraints, which takes under two
 minutes and shows a failing path before the whole design has been built.
 The synthesis tool, its script and the timer that reports hold slack are
@@ -19,8 +19,8 @@ Target                Result
 ====================  =========================================================
 make synth            mub_top, in build/syn/
 make synth-units      every unit in build/syn/units/UNIT/, then a table of all
-make synth-UNIT       one unit (UNIT is host, tx, fe, acq, cir, fp, rake, rx or
-                      sts)
+make synth-UNIT       one unit (UNIT is host, tx, fe, acq, cir, fp, rake, rx,
+                      sts or aoa)
 ====================  =========================================================
 
 The RTL is read from rtl/common/common.f and rtl/mub_top.f, or from the
@@ -126,12 +126,18 @@ error of the synthesis run.
 5 Results
 =========
 
-The rows of mub_top and mub_sts are measured by make synth and make
-synth-sts on commit 9ca036b of 2026-12-21, whose RTL is final, run from
-00:27 UTC with one synthesis thread (SYNTH_THREADS=1). The other rows are
-measured by make synth-units on commit 353e408, run from 00:09 UTC with
-two threads. From commit 353e408 to 9ca036b only the correlator of
-mub_sts changed. Both runs were made on a shared machine.
+The rows of mub_top, mub_aoa, mub_sts, mub_host and mub_rx are measured
+on commit e3fdda0 of 2026-12-21 (RTL tree a8ee440), the RTL with the
+angle-of-arrival unit, from one clone of the repository with one
+synthesis thread (SYNTH_THREADS=1) on a shared machine. The row of
+mub_top is measured by make synth from 05:01 UTC, and the unit rows by
+make synth-UNIT from 05:05 UTC. The rows of the other six units are those
+of make synth-units on commit 353e408, run from 00:09 UTC with two
+threads, and were not measured again. Their own RTL did not change since,
+but their configuration port grew by one bit with the AoA mode. The
+layout synthesized them again on commit e3fdda0 with the same script,
+with the same registers and cells that differ by up to 1.8%
+(Mirabilite-UWB layout and sign-off, section 4).
 
 Setup slack is the synthesis tool's static timing of the netlist at the slow
 corner, with wire loads estimated from the area and an ideal clock. Hold
@@ -139,70 +145,73 @@ slack is the timer's, on the same netlist with no wire loads and an ideal
 clock. The total negative setup slack is zero in every row. The results are
 given in the following table.
 
-========  =========  =========  ==========  ===============  ==============
-Block     Cells      Registers  Area (um2)  Setup WNS (ps)   Hold WNS (ps)
-========  =========  =========  ==========  ===============  ==============
-mub_host  13,127     3,051      1,826.2     753.6            38.4
-mub_tx    36,126     6,433      6,903.6     1,193.7          32.3
-mub_fe    10,138     1,210      1,266.1     1,373.3          17.5
-mub_acq   64,248     15,706     14,835.5    621.3            19.7
-mub_cir   41,906     8,123      12,314.7    1,428.9          7.8
-mub_fp    49,759     8,860      7,095.5     1,298.5          21.6
-mub_rake  109,870    23,373     17,354.3    93.2             31.3
-mub_rx    15,935     4,014      4,516.4     1,476.9          -0.1
-mub_sts   56,473     6,497      7,070.9     958.8            17.5
-mub_top   398,617    77,094     73,625.7    713.3            17.5
-========  =========  =========  ==========  ===============  ==============
+========  =======  =========  =========  ==========  =========  =========
+Block     Commit   Cells      Registers  Area (um2)  Setup WNS  Hold WNS
+                                                     (ps)       (ps)
+========  =======  =========  =========  ==========  =========  =========
+mub_host  e3fdda0  14,184     3,185      1,933.5     770.1      38.4
+mub_tx    353e408  36,126     6,433      6,903.6     1,193.7    32.3
+mub_fe    353e408  10,138     1,210      1,266.1     1,373.3    17.5
+mub_acq   353e408  64,248     15,706     14,835.5    621.3      19.7
+mub_cir   353e408  41,906     8,123      12,314.7    1,428.9    7.8
+mub_fp    353e408  49,759     8,860      7,095.5     1,298.5    21.6
+mub_rake  353e408  109,870    23,373     17,354.3    93.2       31.3
+mub_rx    e3fdda0  16,618     4,283      4,645.9     1,511.2    -0.1
+mub_sts   e3fdda0  93,165     11,087     11,807.4    946.0      19.3
+mub_aoa   e3fdda0  12,430     1,074      1,492.0     949.4      38.4
+mub_top   e3fdda0  433,698    83,160     78,481.9    724.5      17.5
+========  =======  =========  =========  ==========  =========  =========
 
-The area includes the 66 macros of mub_top. On commit 353e408 the same
-run gave mub_top 382,504 cells and 71,702.9 um2, with 723.9 ps of setup
-slack. mub_top grew by 16,113 cells to commit 9ca036b, although mub_sts
-alone shrank by 1,726 and no other RTL changed. Both commits were
-synthesized again on 2026-12-21 with make synth and gave the same figures.
-The only RTL change between them is commit 8d8f56f in mub_sts_corr, which
-took away 56 registers (77,150 to 77,094). The speed goal of the synthesis
-script aims at the period that a fast build of the whole design reaches,
-and that aim moved from 1,316.0 ps to 1,334.5 ps, so every unit was built
-again at another aim. The adders changed form across the design: full-adder
-cells fell from 17,068 to 10,702, two-input XOR cells rose from 6,410 to
-11,818 and 9,395 majority cells appeared. The growth is therefore a change
-of adder forms over the whole netlist at a new aim, not new logic. Why the
-later aim gives more cells rather than fewer was not traced further.
-mub_tx holds a second AES core and chip generator of its own, so mub_top
-holds two of each. The worst setup paths of mub_top are given in the
-following table.
+The area includes the 66 macros of mub_top. On commit 9ca036b, before the
+angle-of-arrival unit, the same run gave mub_top 398,617 cells, 77,094
+registers and 73,625.7 um2, with 713.3 ps of setup slack. The 6,066
+registers added since then are those of the four units whose RTL changed,
+within one register: mub_sts gained 4,590 with its second correlator,
+mub_aoa brings 1,074, mub_rx gained 269 and mub_host 134. The cells of
+mub_top grew by 35,081, less than the 50,862 by which the four units grew
+when each is synthesized alone. The speed goal of the whole design aims
+at a period of its own (1,309 ps on commit e3fdda0, 1,334 ps on 9ca036b),
+so its units are not built as they are alone, and the difference was not
+traced further. mub_tx holds a second AES
+core and chip generator of its own, so mub_top holds two of each. The
+worst setup paths of mub_top are given in the following table.
 
 =========  =====  =================================  ==========================
 Slack      Cells  Start                              End
 =========  =====  =================================  ==========================
-713.3      12     i_paddr[5]                         o_prdata[0]
-789.0      4      u_acq.u_metric.u_b_delay.g_ram     macro read address of
-                  .wr_addr_r[2]                      u_acq.u_golay.g_stage[8]
-826.4      14     i_tx_tkeep[1]                      u_tx.u_fifo.look_r[0][15]
+724.5      13     i_paddr[2]                         o_prdata[20]
+825.4      14     i_tx_tlast                         u_tx.u_fifo.look_r[0][17]
+1,322.5    3      u_acq.u_metric.u_b_delay.g_ram     macro read address of
+                  .wr_addr_r[2]                      u_acq.u_golay.g_stage[7]
 =========  =====  =================================  ==========================
 
 The first is the APB read path, which passes from the address to the read
-data within one clock and so carries both port budgets. The second runs
-from a delay-line address counter of mub_acq to the read address of a macro
-(equal counters of several delay lines are merged in synthesis). The worst
-path of a unit alone is in mub_rake, from the input i_rxhdr into
-end_blocks_r (36 cells), with 93.2 ps of slack after the input budget of
-30% of the period. Its worst path between registers runs into the pilot
-loop (u_track.sin_r to u_track.p_as_r, 44 cells), with 186.8 ps. The
-worst path of mub_sts alone is an input-to-output path (958.8 ps), and
-its worst path between registers, in the first-path search (u_fp.s1_im_r
-to u_fp.s2_mag_r, 22 cells), has 1,900.7 ps. The hold slack of -0.1 ps in
-mub_rx alone (total -3.7 ps) is within the accuracy of a timing without
-wires and does not appear in mub_top or in the layout of mub_rx
-(Mirabilite-UWB layout and sign-off, section 4).
+data within one clock and so carries both port budgets. The third is the
+worst path between registers, from a delay-line address counter of
+mub_acq to the read address of a macro (equal counters of several delay
+lines are merged in synthesis). The worst path of a unit alone, on
+commit 353e408, is in mub_rake, from the input i_rxhdr into end_blocks_r
+(36 cells), with 93.2 ps of slack after the input budget of 30% of the
+period. Its worst path between registers runs into the pilot loop
+(u_track.sin_r to u_track.p_as_r, 44 cells), with 186.8 ps. The worst path of mub_sts
+alone is an input-to-output path (946.0 ps), and its worst path between
+registers runs from the pair sums of the second correlator into its
+energy (u_corr_other.pair_re_r to u_corr_other.energy_odd_r, 29 cells),
+with 1,862.7 ps. The worst path of mub_aoa alone is also an
+input-to-output path (949.4 ps), and its worst path between registers
+(u_phase.spacing_r to u_phase.space_hi_r, 22 cells) has 1,992.5 ps. The
+hold slack of -0.1 ps in mub_rx alone (total -3.8 ps) is within the
+accuracy of a timing without wires and does not appear in mub_top or in
+the layout of mub_rx (Mirabilite-UWB layout and sign-off, section 4).
 
 6 Structural checks
 ===================
 
-The netlist of mub_top on commit 9ca036b holds no latch and no
-combinational loop, and no array of flops exceeds 4,096 bits. Flop arrays are found by instance name,
-so a large store written as many separately named registers would not be
-found. The largest arrays of flops are given in the following table.
+The netlist of mub_top on commit e3fdda0 holds no latch and no
+combinational loop, and no array of flops exceeds 4,096 bits. Flop arrays
+are found by instance name, so a large store written as many separately
+named registers would not be found. The largest arrays of flops are given
+in the following table.
 
 ===================================================  ======
 Array                                                Bits
@@ -210,7 +219,8 @@ Array                                                Bits
 u_fp.pair_sum_r                                      3,328
 u_fp.mag_r                                           3,200
 u_rake.u_mrc.buf_r                                   2,496
-u_sts.u_corr.acc_re_r, acc_im_r                      1,408 each
+u_sts.u_corr_ref.acc_re_r, acc_im_r                  1,408 each
+u_sts.u_corr_other.acc_re_r, acc_im_r                1,408 each
 u_acq.u_golay.g_stage[3].u_delay.g_flops.line_r      1,386
 u_tx.u_spread.v_re_r, v_im_r                         1,152 each
 ===================================================  ======
@@ -228,3 +238,7 @@ each unit and the last on the netlist of mub_top.
 * timing at the fast corner, where hold is signed off;
 * the equivalence check of the netlist against the RTL;
 * simulation of the netlist.
+
+make synth-UNIT of mub_fe, mub_tx, mub_acq, mub_cir, mub_fp and mub_rake
+was not run on commit e3fdda0, so their rows in section 5 are those of
+commit 353e408.
