@@ -7,7 +7,7 @@ Mirabilite-UWB layout and sign-off
 
 The design synthesizes to about 400,000 cells with 66 register-file
 macros, which is far past the 40,000 cells that the layout flow takes
-whole. It is therefore laid out unit by unit. Each of the nine units is
+whole. It is therefore laid out unit by unit. Each of the ten units is
 synthesized alone, then placed, given its clock tree and routed on ASAP7
 by the router under the stock OpenROAD flow scripts. Every unit uses the
 same flow settings (syn/config.mk) and the same constraints
@@ -43,8 +43,8 @@ make pnr-clean        removes build/pnr, so that the next run exports the
                       last commit again
 ====================  ==========================================================
 
-UNIT is fe, host, rx, tx, cir, fp, sts, acq or rake. The units run in
-this order, smallest first. The layout flow of each unit runs on three cores
+UNIT is fe, aoa, host, rx, tx, cir, fp, acq, sts or rake. The units run
+in this order, smallest first. The layout flow of each unit runs on three cores
 (PNR_CORES), and one unit is laid out at a time. A target fails when any
 unit or check misses, after every unit has run.
 
@@ -171,83 +171,98 @@ mub_rake  left edge                         u_store rows 0 to 2
 4 Results by unit
 =================
 
-The results of each unit are given in the following tables, each measured
-by make pnr-UNIT with BUILD=build/layout. mub_sts was laid out on three
-cores from an export of commit 9ca036b (RTL tree 09b3a35, named by
-PNR_SRC), whose RTL is final. The other units were laid out on two cores
-(PNR_CORES=2) from commit c4f5989 (RTL tree a9decfe). Their netlists,
-synthesized again from commit 353e408 by the same script, are identical
-byte for byte to the ones laid out. From commit 353e408 to 9ca036b only
-the correlator of mub_sts changed, and the netlist of mub_tx, which reads
-the file list of mub_sts, was synthesized again from 9ca036b with the
-same result. The layouts of these eight units are therefore those of
-commit 9ca036b. Cells are the placed standard cells without fill, tap
+The units were laid out from commit e3fdda0 (RTL tree a8ee440), the RTL
+with the angle-of-arrival unit, by make pnr-UNIT in one clone of the
+repository, from 05:01 UTC on a shared machine. They ran side by side on
+at most four cores, each on one core (PNR_CORES=1) and mub_sts and
+mub_rake on two. Cells are the placed standard cells without fill, tap
 and decap cells, and every die is square.
 
-Every netlist differs from that of release 1.0, so every unit was laid
-out again. The netlists of mub_fe, mub_cir and mub_fp, whose own RTL did
-not change, differ because their configuration port (i_cfg) grew from 128
-to 131 bits. Two earlier layouts of mub_sts, made before the last
-changes of its correlator, also routed with no violation, with positive slack at
-both corners and a routed netlist equal to its RTL. They are given in
-the following table.
+The runs of mub_tx, mub_acq and mub_rake on commit e3fdda0 did not
+finish by the end of the session, and the run of mub_cir was not started,
+so the rows of these four units give the layout of commit 9ca036b. That
+layout was made on two cores from commit c4f5989 (RTL tree a9decfe),
+whose netlists of these units are identical byte for byte to those of
+commit 9ca036b.
 
-=======  ========  ========  ========  =======  =======
-Commit   Placed    Setup WC  Setup BC  Hold WC  Hold BC
-         cells     (ps)      (ps)      (ps)     (ps)
-=======  ========  ========  ========  =======  =======
-c4f5989  60,615    985.1     1,071.5   36.7     4.9
-353e408  63,469    842.9     999.7     37.7     6.2
-=======  ========  ========  ========  =======  =======
+The RTL of mub_aoa, mub_sts, mub_host and mub_rx changed for the
+angle-of-arrival unit. The own RTL of the other six units did not change
+since commit 9ca036b, but their configuration port (i_cfg) grew from 131
+to 132 bits with the AoA mode. Synthesized again from commit e3fdda0 by
+the layout's synthesis step, the six keep their registers, and their
+cells differ from those laid out on commit 9ca036b by 0.1% to 1.8%
+(mub_fe 10,138 against 10,318 cells), so each of them has a new netlist.
+
+Before the last changes of mub_sts and mub_host, the four changed units
+were laid out from commit 5d31259 (RTL tree 676830f) on three cores. All
+four routed with no violation and no open net, with positive slack at
+both corners and a routed netlist equal to the RTL. They are given in the
+following table.
+
+========  ========  ========  ========  =======  =======
+Unit      Placed    Setup WC  Setup BC  Hold WC  Hold BC
+          cells     (ps)      (ps)      (ps)     (ps)
+========  ========  ========  ========  =======  =======
+mub_aoa   13,588    932.3     1,037.2   25.8     14.9
+mub_host  16,780    485.9     834.7     38.2     6.3
+mub_rx    21,581    1,409.9   1,589.9   39.0     5.2
+mub_sts   101,266   949.1     1,062.3   35.9     8.5
+========  ========  ========  ========  =======  =======
 
 The size and route of each unit are given in the following table.
 
-========  ========  ======  ========  ==========  =====  ========
-Unit      Placed    Macros  Die side  Router      Open   Flow
-          cells             (um)      violations  nets   time (s)
-========  ========  ======  ========  ==========  =====  ========
-mub_fe    10,746    0       60.26     0           0      60
-mub_host  15,455    0       71.57     0           0      136
-mub_rx    20,340    8       109.32    0           0      251
-mub_tx    41,509    8       122.46    0           0      441
-mub_cir   55,682    24      180.70    0           0      357
-mub_fp    54,626    0       137.19    0           0      198
-mub_sts   62,208    0       136.96    0           0      332
-mub_acq   72,972    20      224.10    0           0      756
-mub_rake  141,189   6       233.34    0           0      1,457
-========  ========  ======  ========  ==========  =====  ========
+========  =======  ========  ======  ========  ==========  =====  ========  =====
+Unit      Commit   Placed    Macros  Die side  Router      Open   Flow      Cores
+                   cells             (um)      violations  nets   time (s)
+========  =======  ========  ======  ========  ==========  =====  ========  =====
+mub_fe    e3fdda0  10,903    0       60.80     0           0      94        1
+mub_aoa   e3fdda0  13,588    0       65.03     0           0      167       1
+mub_host  e3fdda0  17,207    0       73.53     0           0      124       1
+mub_rx    e3fdda0  21,581    8       109.32    0           0      194       1
+mub_tx    9ca036b  41,509    8       122.46    0           0      441       2
+mub_cir   9ca036b  55,682    24      180.70    0           0      357       2
+mub_fp    e3fdda0  53,816    0       137.08    0           0      327       1
+mub_acq   9ca036b  72,972    20      224.10    0           0      756       2
+mub_sts   e3fdda0  100,982   0       175.81    0           0      309       2
+mub_rake  9ca036b  141,189   6       233.34    0           0      1,457     2
+========  =======  ========  ======  ========  ==========  =====  ========  =====
 
 The worst slack in ps at each corner, from extracted wires with the clock
 tree in place, and the equivalence check are given in the following
 table. The total negative slack is zero in every row.
 
-========  ========  =======  ========  =======  ===========  =========
-Unit      Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Check
-                                                             time (s)
-========  ========  =======  ========  =======  ===========  =========
-mub_fe    1,478.1   37.4     1,782.3   5.9      equal        12
-mub_host  613.9     36.0     887.6     11.0     equal        18
-mub_rx    1,200.5   38.6     1,478.8   7.1      equal        28
-mub_tx    1,146.2   39.5     1,477.4   7.0      equal        55
-mub_cir   1,326.9   36.6     1,723.6   6.8      equal        21
-mub_fp    1,483.4   37.2     1,791.3   6.0      equal        177
-mub_sts   837.1     35.6     998.1     5.9      equal        231
-mub_acq   606.6     23.4     1,393.7   4.6      equal        85
-mub_rake  111.2     28.7     1,160.4   5.3      equal        152
-========  ========  =======  ========  =======  ===========  =========
+========  =======  ========  =======  ========  =======  ============  =========
+Unit      Commit   Setup WC  Hold WC  Setup BC  Hold BC  Equivalence   Check
+                                                                       time (s)
+========  =======  ========  =======  ========  =======  ============  =========
+mub_fe    e3fdda0  1,467.8   37.4     1,774.8   5.7      equal         23
+mub_aoa   e3fdda0  932.3     25.8     1,037.2   14.9     equal         46
+mub_host  e3fdda0  604.9     40.3     884.6     9.6      equal         32
+mub_rx    e3fdda0  1,409.9   39.0     1,589.9   5.2      equal         22
+mub_tx    9ca036b  1,146.2   39.5     1,477.4   7.0      equal         55
+mub_cir   9ca036b  1,326.9   36.6     1,723.6   6.8      equal         21
+mub_fp    e3fdda0  1,419.6   38.1     1,758.3   5.6      equal         1,146
+mub_acq   9ca036b  606.6     23.4     1,393.7   4.6      equal         85
+mub_sts   e3fdda0  787.0     42.9     977.0     7.5      equal         525
+mub_rake  9ca036b  111.2     28.7     1,160.4   5.3      equal         152
+========  =======  ========  =======  ========  =======  ============  =========
 
-Every unit meets the requirements of the release: every net is routed
-with no router violation, setup and hold slack from extracted wires is
-positive at both corners, and the routed netlist is equal to the RTL. The
-flow time is the wall time of the layout flow on two cores (three for
-mub_sts) of a machine shared with other jobs, and varies with its load. mub_rake
-met these figures at the second attempt, with the cell padding of
-section 2 (section 7.3).
+The six units laid out from commit e3fdda0 meet the requirements of the
+release: every net is routed with no router violation, setup and hold
+slack from extracted wires is positive at both corners, and the routed
+netlist is equal to the RTL. The four rows of commit 9ca036b met the same
+requirements on their own netlists, which are not those of commit
+e3fdda0. The flow time is the wall time of the layout flow on a machine
+shared with other jobs (a load average of 7 to 20 during these runs), and
+varies with its load. mub_rake met its figures at the second attempt,
+with the cell padding of section 2 (section 7.3).
 
-The worst setup path of mub_rake at the slow corner runs from the input
-i_rxhdr into end_blocks_r, with 111.2 ps of slack, and starts after the
-input budget of 30% of the period (Mirabilite-UWB synthesis and timing,
-section 3).
+The worst setup path of mub_rake at the slow corner on commit 9ca036b
+runs from the input i_rxhdr into end_blocks_r, with 111.2 ps of slack,
+and starts after the input budget of 30% of the period (Mirabilite-UWB
+synthesis and timing, section 3). The worst setup path of mub_sts on
+commit e3fdda0 runs from the input i_tl to the output o_lag, with 787.0
+ps of slack, and carries the budgets of both ports.
 
 5 Equivalence
 =============
@@ -296,31 +311,43 @@ control outputs are o_pready, o_pslverr, o_irq, o_tx_tready,
 o_rx_tvalid, o_dac_valid, o_rf_tx_en, o_rf_rx_en, o_gain and o_ant_sel.
 
 The results are given in the following table, measured by make pnr-gate
-on commit 9ca036b with BUILD=build/layout, from 00:33 UTC on a shared
-machine. The netlist is identical byte for byte to that of make synth on
-the same commit.
+on commit e3fdda0 (RTL tree a8ee440) from a clone of the repository, from
+05:07 UTC on a shared machine. The netlist is identical byte for byte to
+that of make synth on the same commit.
 
 =====================================  ===============  =======  ==========
 Check                                  Netlist          Result   Run time
 =====================================  ===============  =======  ==========
-top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   5 s
-                                       398,617 cells
+top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   6 s
+                                       433,698 cells
 start from X (pnr-gate-xstart)         the same         passed   3 s
 =====================================  ===============  =======  ==========
-
-On commit 353e408 the same checks passed on a netlist of 382,504 cells,
-and on commit 70d2620, the RTL of release 1.0, on one of 320,343 cells.
 
 In the start from X, every control output was known from the first clock
 of reset on, held the values of the interface specification in the clock
 in which i_rst_n rose and stayed known through the 64 idle clocks.
 
-Both checks were shown to fail on the netlist of release 1.0, and this
-was not repeated on commit 9ca036b. With o_pslverr tied low in a copy of
-the netlist, a deliberate test bug that is not part of the design,
-top_regs reports eight errors. With no reset clock (the testbench parameter
-RESET_CLOCKS set to 0), the start from X reports every control output
-unknown.
+The same checks passed on commit 9ca036b on a netlist of 398,617 cells,
+on commit 353e408 on one of 382,504 cells, and on commit 70d2620, the RTL
+of release 1.0, on one of 320,343 cells.
+
+On commit 5d31259, with the angle-of-arrival registers of mub_host, the
+start from X failed while top_regs passed. o_rf_rx_en became unknown
+in the first idle clock and stayed so for all 64, because the unknown
+write strobes (i_pstrb) reached the sequencer state (u_host.u_seq.state_r)
+through two terms of the command path that reconverge. With the strobes
+held at all zeros or all ones and every other data input still unknown,
+the same netlist passed, so the unknown is taken to come from the
+pessimism of the cell models rather than from the logic. Since commit
+123be21 the host forces its strobes to zero outside an access phase, and
+the check passes.
+
+Both checks were shown to fail on the netlist of release 1.0 by the
+deliberate test bugs below, which were not applied to the netlist of
+commit e3fdda0. With o_pslverr tied low in a copy of the netlist, a
+deliberate test bug that is not part of the design, top_regs reports
+eight errors. With no reset clock (the testbench parameter RESET_CLOCKS
+set to 0), the start from X reports every control output unknown.
 
 7 Routing at the memory macros
 ==============================
@@ -499,10 +526,18 @@ The following are open, each with its reason.
   the margin to its next failure is not known. Whether the port minimum
   delays should count the sending unit's own clock tree is a matter of
   the constraints, which were kept.
-- The hold slack at the fast corner is 4.6 to 11.0 ps. In mub_acq it is
-  4.6 ps, and in the first layout of mub_sts it was 4.9 ps, both below
-  the repair margin of 5 ps that is kept for the extracted wires
-  (section 2).
+- The hold slack at the fast corner is 4.6 to 14.9 ps. In the layout of
+  mub_acq on commit 9ca036b it is 4.6 ps, below the repair margin of 5 ps
+  that is kept for the extracted wires (section 2).
+- The layouts of mub_tx, mub_cir, mub_acq and mub_rake are those of
+  commit 9ca036b (section 4). Their netlists on commit e3fdda0 differ, so
+  routing, slack and equivalence of these four netlists are not yet
+  shown. mub_rake is the unit most likely to need another attempt, as its
+  route closed only with cell padding (section 7.3).
+- The start from X of section 6 fails on a netlist whose cell models
+  carry an unknown through reconverging logic, with no change of logic.
+  It failed in this way on commit 5d31259, and a new synthesis result can
+  make it fail again.
 
 9 Not run
 =========
@@ -513,11 +548,14 @@ The following steps were not run:
   (section 1), so the wires between units are not timed, and the unit
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
-* make pnr as one run from a single export, as the units were laid out
-  by make pnr-UNIT from the commits of section 4 as their RTL became
-  final, and make pnr-gate was run alone (section 6);
+* make pnr-tx, pnr-acq and pnr-rake on commit e3fdda0, which had not
+  finished by the end of the session, and make pnr-cir on that commit,
+  which was not started (section 4);
+* make pnr as one run, as the units were laid out side by side by make
+  pnr-UNIT from one export of commit e3fdda0, and make pnr-gate was run
+  alone (section 6);
 * the layout flow with a second seed on any unit but mub_acq;
-* the deliberate test bugs of section 6 on the netlist of commit 9ca036b;
+* the deliberate test bugs of section 6 on the netlist of commit e3fdda0;
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
 * the equivalence of the synthesized netlist of mub_top against the RTL
