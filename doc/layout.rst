@@ -178,9 +178,17 @@ at most four cores, each on one core (PNR_CORES=1) and mub_sts and
 mub_rake on two. Cells are the placed standard cells without fill, tap
 and decap cells, and every die is square.
 
-The runs of mub_tx, mub_acq and mub_rake on commit e3fdda0 did not
-finish by the end of the session, and the run of mub_cir was not started,
-so the rows of these four units give the layout of commit 9ca036b. That
+On commit e3fdda0 the first attempt at mub_acq (router seed 2) ended its
+route with 3 router violations on M4 (a short, a spacing and an
+end-of-line fault) near x = 68.1 um, y = 73.4 um, and the first attempt
+at mub_rake (with the cell padding of section 2) ended with 36 (11
+shorts, 19 end-of-line, 4 metal spacing and 2 cut spacing faults). In
+both the flow stopped at its final report, whose extraction refuses a
+layout with shorts, so neither has slack figures. The routed netlist of
+mub_rake was still proved equal to its RTL. No second attempt was made
+in the session. The run of mub_tx had not finished, and the run of
+mub_cir was not started. The rows of these four units therefore give
+the layout of commit 9ca036b. That
 layout was made on two cores from commit c4f5989 (RTL tree a9decfe),
 whose netlists of these units are identical byte for byte to those of
 commit 9ca036b.
@@ -529,11 +537,11 @@ The following are open, each with its reason.
 - The hold slack at the fast corner is 4.6 to 14.9 ps. In the layout of
   mub_acq on commit 9ca036b it is 4.6 ps, below the repair margin of 5 ps
   that is kept for the extracted wires (section 2).
-- The layouts of mub_tx, mub_cir, mub_acq and mub_rake are those of
-  commit 9ca036b (section 4). Their netlists on commit e3fdda0 differ, so
-  routing, slack and equivalence of these four netlists are not yet
-  shown. mub_rake is the unit most likely to need another attempt, as its
-  route closed only with cell padding (section 7.3).
+- mub_acq and mub_rake do not route clean on commit e3fdda0 at the first
+  attempt (3 and 36 router violations, section 4), so the release
+  requirements are not met for their present netlists. The layouts of
+  mub_tx, mub_cir, mub_acq and mub_rake given in section 4 are those of
+  commit 9ca036b, whose netlists differ from those of commit e3fdda0.
 - The start from X of section 6 fails on a netlist whose cell models
   carry an unknown through reconverging logic, with no change of logic.
   It failed in this way on commit 5d31259, and a new synthesis result can
@@ -548,9 +556,9 @@ The following steps were not run:
   (section 1), so the wires between units are not timed, and the unit
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
-* make pnr-tx, pnr-acq and pnr-rake on commit e3fdda0, which had not
-  finished by the end of the session, and make pnr-cir on that commit,
-  which was not started (section 4);
+* make pnr-tx on commit e3fdda0, which had not finished by the end of
+  the session, make pnr-cir on that commit, which was not started, and a
+  second attempt at mub_acq and mub_rake (section 4);
 * make pnr as one run, as the units were laid out side by side by make
   pnr-UNIT from one export of commit e3fdda0, and make pnr-gate was run
   alone (section 6);
