@@ -188,10 +188,9 @@ layout with shorts, so neither has slack figures. The routed netlist of
 mub_rake was still proved equal to its RTL. No second attempt was made
 in the session, and the run of mub_cir was stopped in placement at the
 end of the session. The rows of these three units therefore give the
-layout of commit 9ca036b. That
-layout was made on two cores from commit c4f5989 (RTL tree a9decfe),
-whose netlists of these units are identical byte for byte to those of
-commit 9ca036b.
+layout of commit 9ca036b. That layout was made on two cores from commit
+c4f5989 (RTL tree a9decfe), whose netlists of these units are identical
+byte for byte to those of commit 9ca036b.
 
 The RTL of mub_aoa, mub_sts, mub_host and mub_rx changed for the
 angle-of-arrival unit. The own RTL of the other six units did not change
