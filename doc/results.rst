@@ -75,6 +75,15 @@ fails, because one frame at 0, 0 ppm was not delivered, so that pair is
 scored on 99 frames where 100 are required, although every pair's RMS
 error lies under the limit.
 
+The four targets of sections 3 and 7 were run again on 2026-12-21 from
+05:24 to 05:59 UTC on a clone of commit 16b4fbf, whose rtl/ tree is that
+of commit 3e29f87 with the angle-of-arrival unit, with 2 simulations in
+parallel on a machine shared with other runs. target-ts, target-ts-multipath
+(with the same two SHORT_EST runs, seeds 2006 and 2021),
+target-ts-offset (with the same frame lost at 0, 0 ppm) and
+target-reconfig (1,008 good frames, 151 good re-arms) gave every figure
+of this section and of section 7 again, digit for digit.
+
 The earlier timestamp figures, given for comparison in section 3, were
 measured on 2026-12-20 from 19:03 to 19:18 UTC on commit 5ede85d, which
 holds the first-path RTL, and again from 19:41 to 19:54 UTC on commit
