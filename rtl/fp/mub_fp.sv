@@ -26,6 +26,10 @@ module mub_fp
   localparam int SUM_W = MAG_W + 1;
   localparam int THR_W = MAG_W + 4;
   localparam int PAIR_THR_W = THR_W + 2;
+
+  // Threshold floor, the peak magnitude over 2^PEAK_THR_SHIFT
+  localparam int PEAK_THR_SHIFT = 4;
+
   localparam int SPAN_W = 24;
   localparam int PROD_W = DRIFT_W + SPAN_W;
   localparam int RECIP_W = 17;
@@ -124,6 +128,8 @@ module mub_fp
   // ===========================================================================
   logic                             s1_valid_r;
   logic [     THR_W-1:0]            thr_r;
+  logic [     THR_W-1:0]            peak_thr_r;
+  logic [     THR_W-1:0]            thr_used;
   logic [PAIR_THR_W-1:0]            pair_thr_r;
   logic [   INDEX_W-1:0]            win_low_r;
   // Padded to a power of two so that every index of the neighbour reads is defined
@@ -140,13 +146,18 @@ module mub_fp
     end
   end
 
+  // Without noise the noise term can fall under the quantization sidelobes of
+  // the path, so the threshold is held at the floor from the peak or above.
+  assign thr_used = (peak_thr_r > thr_r) ? peak_thr_r : thr_r;
+
   // A pair of bins is compared in sum against 9/4 of the threshold. The sum
   // keeps a path whose energy is split over both bins, and the extra quarter
   // holds the rate of noise pairs under that of two bins each over the
   // threshold, at every factor from 2.
   always_ff @(posedge i_clk) begin
     thr_r      <= THR_W'((MAG_W + 8)'(i_live.fp_factor) * (MAG_W + 8)'(est_r.noise) >> 4);
-    pair_thr_r <= {thr_r, 1'b0} + PAIR_THR_W'(thr_r >> 2);
+    peak_thr_r <= THR_W'(est_r.peak_mag >> PEAK_THR_SHIFT);
+    pair_thr_r <= {thr_used, 1'b0} + PAIR_THR_W'(thr_used >> 2);
     win_low_r  <= INDEX_W'(FP_WIN_BINS) - INDEX_W'(i_live.fp_window);
   end
 
@@ -165,7 +176,7 @@ module mub_fp
     for (int slot = 0; slot < BINS; slot++) begin
       falling_r[slot] <= ext[slot] >= ext[slot+1];
     end
-    peak_above_r <= THR_W'(ext[FP_WIN_BINS]) > thr_r;
+    peak_above_r <= THR_W'(ext[FP_WIN_BINS]) > thr_used;
     win_low2_r   <= win_low_r;
   end
 

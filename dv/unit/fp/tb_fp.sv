@@ -9,6 +9,7 @@ module tb_fp;
 
   localparam int WATCHDOG = 200_000;
   localparam int SURVEY_CLOCKS = 400;
+  localparam real QUANT_TOL = 8.0;
   localparam real PI = 3.14159265358979;
 
   // The timestamp refers to the start of the held DAC sample, half a sample
@@ -259,11 +260,19 @@ module tb_fp;
   task automatic run_case(input string name, input path_t paths[$], input real noise,
                           input real first_tau, input real tol, input bit want_valid,
                           input bit sfd_first = 1'b0, input bit ant_sel = 1'b0);
+    make_bins(paths, noise);
+    time_case(name, first_tau, tol, want_valid, sfd_first, ant_sel);
+  endtask
+
+  real last_error;
+
+  // Drives the bins in mags and checks the timestamp of the path at first_tau
+  task automatic time_case(input string name, input real first_tau, input real tol,
+                           input bit want_valid, input bit sfd_first, input bit ant_sel);
     frame_t f;
     int     peak_bin;
     real    offset_true;
     real    ts_true;
-    make_bins(paths, noise);
     peak_bin    = find_peak();
     f.anchor    = 64'd17179860000 + $urandom_range(5000);
     f.pairs     = 8;
@@ -279,7 +288,8 @@ module tb_fp;
     ts_true = 64.0 * (f.anchor - 256 + first_tau + 2048 * 30 + 1026) - f.ant_delay - HALF_SAMPLE;
     check_near({name, " fp_offset"}, real'(got.fp_offset), offset_true, tol);
     check_eq({name, " formula"}, got.ts, formula(f, peak_bin, got.fp_offset));
-    check_near({name, " ts error"}, real'(wrap_diff(got.ts, ts_true)), 0.0, tol + 1.0);
+    last_error = real'(wrap_diff(got.ts, ts_true));
+    check_near({name, " ts error"}, last_error, 0.0, tol + 1.0);
   endtask
 
   // ===========================================================================
@@ -421,6 +431,68 @@ module tb_fp;
     check_eq("formula trials with a spread correction", spread_trials >= 5, 1);
   endtask
 
+  // Estimates of a noise-free path through the ADC, written by
+  // dv/scripts/fp_quantized_cases.py. The bins outside the window hold the
+  // noise floor of the frame, so that the floor of bins 0 to 127 is exact.
+  function automatic int split_line(input string line, output longint value[$]);
+    int at;
+    value.delete();
+    at = 0;
+    while (at < line.len()) begin
+      int     first;
+      longint number;
+      while (at < line.len() && (line[at] == " " || line[at] == "\n")) at++;
+      if (at >= line.len()) break;
+      first = at;
+      while (at < line.len() && line[at] != " " && line[at] != "\n") at++;
+      if ($sscanf(line.substr(first, at - 1), "%d", number) != 1) return -1;
+      value.push_back(number);
+    end
+    return value.size();
+  endfunction
+
+  task automatic test_quantized();
+    string  path;
+    string  line;
+    int     fd;
+    int     frames;
+    longint value[$];
+    if (!$value$plusargs("case=%s", path)) begin
+      fail("no +case file");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+    frames = 0;
+    while ($fgets(line, fd)) begin
+      int  peak_bin;
+      real tau;
+      if (line.len() < 2 || line[0] == "#") continue;
+      if (split_line(line, value) != FP_WIN_BINS + 5) begin
+        fail($sformatf("unparsed line: %s", line));
+        continue;
+      end
+      tau      = real'(value[0]) / 1.0e6;
+      peak_bin = int'(value[1]);
+      for (int b = 0; b < 1024; b++) mags[b] = value[2];
+      for (int slot = 0; slot < FP_WIN_BINS + 2; slot++) begin
+        mags[peak_bin-FP_WIN_BINS+slot] = value[3+slot];
+      end
+      check_eq($sformatf("quantized %0d peak", frames), find_peak(), peak_bin);
+      check_eq($sformatf("quantized %0d noise", frames), noise_floor(), value[2]);
+      time_case($sformatf("quantized %0d", frames), tau, QUANT_TOL, 1'b1, frames % 2,
+                frames % 3 == 0);
+      $display("quantized %0d: path at %0.3f, noise %0d, ts error %0.1f/64 sample", frames, tau,
+               value[2], last_error);
+      frames++;
+    end
+    $fclose(fd);
+    check_eq("quantized frames", frames > 0, 1);
+  endtask
+
   // ===========================================================================
   // Survey of the first-path rule
   // ===========================================================================
@@ -531,6 +603,7 @@ module tb_fp;
       "split":     test_split();
       "invalid":   test_invalid();
       "formula":   test_formula();
+      "quantized": test_quantized();
       "survey": begin
         int frames;
         int snr_tenths;
