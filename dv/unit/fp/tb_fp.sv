@@ -324,6 +324,16 @@ module tb_fp;
       paths.push_back('{tau: tau + 17.0, amp: 150000.0, phase: 1.0});
       run_case($sformatf("multipath %0d", step), paths, 4000.0, tau, 8.0, 1'b1);
     end
+
+    // No noise, so the threshold is the floor from the peak
+    for (int step = 0; step < 16; step++) begin
+      path_t paths[$];
+      real   tau;
+      tau = 246.0 + step / 16.0;
+      paths.push_back('{tau: tau, amp: 200000.0, phase: 0.4 * step});
+      paths.push_back('{tau: tau + 10.0 + 0.5 * (step % 2), amp: 400000.0, phase: 2.0 + 0.9 * step});
+      run_case($sformatf("multipath clean %0d", step), paths, 0.0, tau, 8.0, 1'b1);
+    end
   endtask
 
   // First path 6 dB below and 10 samples ahead, centred between two bins so
