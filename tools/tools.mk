@@ -11,6 +11,10 @@ SIM_TOP_OPT    ?= --top
 SIM_FLAGS      ?= --timescale 1ns/1ps --threads 1 --build-threads 1
 SIM_RANDINIT   ?= --two-state=random:{seed} --two-state-module
 
+# First line of the simulator's report of an error, fatal or failed assertion.
+# The test runner compares these reports with a known issue's expected failure.
+SIM_ERROR_LINE ?= ^(ERROR|FATAL):
+
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB           ?= gatesyn lint
 ELAB_FLAGS     ?= --rules chip --no-latches
