@@ -16,7 +16,7 @@ COMMON_F    := rtl/common/common.f
 MACROS_F    := rtl/macros/macros.f
 WAIVERS     := rtl/lint_waivers.vlt
 
-export SIM SIM_FLAGS SIM_TOP_OPT SIM_SEED_OPT SIM_RANDINIT
+export SIM SIM_FLAGS SIM_TOP_OPT SIM_SEED_OPT SIM_RANDINIT SIM_ERROR_LINE
 
 # Synthesis, measured targets, coverage and formal proofs
 include tools/synth.mk

@@ -68,9 +68,12 @@ def counts(folder, steps):
     if "test-sim" in steps:
         found = last_match(r"^(\d+) passed, (\d+) failed$", text["test-sim"])
         known = last_match(r"^(\d+) known issues failed as listed$", text["test-sim"])
+        unexpected = last_match(r"^(\d+) known issues passed unexpectedly$",
+                                text["test-sim"])
         lines.append("simulation tests       " + (
             f"{found[0]} passed, {found[1]} failed" if found else "no summary line")
-            + (f", {known} known issues" if known else ""))
+            + (f", {known} known issues" if known else "")
+            + (f", {unexpected} known issues passed (counted as failed)" if unexpected else ""))
     if "mutants" in steps:
         status = re.findall(r"^(KILLED|EQUIVALENT|SURVIVED|TIMEOUT|ERROR|NOBUILD|GONE)\s+M\d+",
                             text["mutants"], re.M)
@@ -78,11 +81,16 @@ def counts(folder, steps):
         lines.append(f"mutants                {len(status)} run: " + (", ".join(
             f"{n} {s.lower()}" for s, n in tally.items()) or "none"))
     if "formal" in steps:
-        proofs = re.findall(r"^formal ([\w-]+): (\S+)(?: \(known issue.*)?$",
+        proofs = re.findall(r"^formal ([\w-]+): (\w+)(,.*| \(known issue.*)?$",
                             text["formal"], re.M)
-        passed = sum(1 for _, s in proofs if s == "PASS")
+        passed = sum(1 for _, s, rest in proofs if s == "PASS" and not rest)
+        known = sum(1 for _, _, rest in proofs if rest.startswith(" (known issue"))
+        unexpected = sum(1 for _, s, rest in proofs if s == "PASS" and rest)
         sva = last_match(r"^(\d+) passed, (\d+) failed$", text["formal"])
-        lines.append(f"proofs                 {passed} of {len(proofs)} passed; SVA reruns "
+        lines.append(f"proofs                 {passed} of {len(proofs)} passed"
+                     + (f", {known} known issues" if known else "")
+                     + (f", {unexpected} known issues passed" if unexpected else "")
+                     + "; SVA reruns "
                      + (f"{sva[0]} passed, {sva[1]} failed" if sva else "no summary line"))
     if "coverage" in steps:
         points = re.findall(r"^  (\S+)\s+(\d+)  (hit|MISSED)", text["coverage"], re.M)

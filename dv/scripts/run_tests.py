@@ -5,13 +5,19 @@
 """Run the tests of dv/tests/*.yaml and print one line per run.
 
 The simulator command comes from the environment (SIM, SIM_FLAGS, SIM_TOP_OPT,
-SIM_SEED_OPT, SIM_RANDINIT), which the Makefile exports from the tool include.
+SIM_SEED_OPT, SIM_RANDINIT), which the Makefile exports from the tool include,
+and so does SIM_ERROR_LINE, the pattern of the simulator's own failure lines.
 Runs start longest first, by the processor seconds that dv/scripts/durations.tsv
 records for them.
+
+A seed listed in an entry's known_issue must fail exactly as listed (see
+known_issues.py). It then counts as a known issue. It fails the run when it
+fails in any other way or passes.
 """
 
 import argparse
 import os
+import re
 import shlex
 import sys
 import threading
@@ -21,6 +27,7 @@ from pathlib import Path
 import yaml
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import known_issues  # noqa: E402
 import pool  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -102,6 +109,35 @@ def run_one(test, seed, build_root, sim_timeout, root=ROOT, pre_cache=None, grou
     return result("PASS", "")
 
 
+# Failures that leave a whole log to judge
+FINISHED = re.compile(r"^(exit -?\d+|no TEST PASSED line|TEST FAILED line)$")
+
+
+def error_lines():
+    """Failure lines of the testbench and of the simulator, or None when the
+    simulator's pattern is not set."""
+    own = os.environ.get("SIM_ERROR_LINE", "")
+    return f"{known_issues.TB_ERROR_LINE}|{own}" if own else None
+
+
+def judge(status, why, log, expectation, errors):
+    """KNOWN, UNEXPECTED (a listed seed that passed), or the run's own
+    status, with the reason."""
+    if expectation is None:
+        return status, why
+    if status == "PASS":
+        return "UNEXPECTED", "passed, but listed as a known issue"
+    if not FINISHED.match(why):
+        return "FAIL", f"{why}, not the listed failure"
+    if errors is None:
+        return "FAIL", f"{why}, no SIM_ERROR_LINE to judge the listed failure"
+    text = Path(log).read_text(errors="replace") if Path(log).is_file() else ""
+    difference = known_issues.difference(text, expectation, errors)
+    if difference:
+        return "FAIL", f"{why}, not the listed failure: {difference}"
+    return "KNOWN", f"{why} ({expectation.reason})"
+
+
 def expected_seconds(durations, kind, runs):
     """Recorded processor seconds of each run; a run without a record takes
     the mean of its bench, or a fixed guess."""
@@ -137,12 +173,19 @@ def main():
     runs = [(t, s) for t in tests for s in t.get("seeds", [1])]
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
-    known = {f"{t['name']}_s{s}": t.get("known_issue") for t, s in runs}
+    known, broken = {}, {}
+    for test in tests:
+        try:
+            for seed, expectation in known_issues.from_entry(test).items():
+                known[f"{test['name']}_s{seed}"] = expectation
+        except ValueError as error:
+            broken[test["name"]] = str(error)
+    errors = error_lines()
     expected = expected_seconds(pool.read_durations(args.durations), "test", runs)
     record = pool.Record(build_root / "durations.tsv")
     pool.install_stop_handlers()
 
-    counts = {"passed": 0, "failed": 0, "expected": 0}
+    counts = {"passed": 0, "failed": 0, "known": 0, "unexpected": 0}
     lock = threading.Lock()
 
     def job(test, seed):
@@ -153,20 +196,35 @@ def main():
             name, status, why, secs, cpu = (f"{test['name']}_s{seed}", "FAIL",
                                             f"runner error: {error}", 0.0, 0.0)
         record.add("test", name, cpu, secs, status)
+        label, why = judge(status, why, Path(build_root) / name / "run.log",
+                           known.get(name), errors)
         with lock:
-            if status == "FAIL" and known.get(name):
-                counts["expected"] += 1
-                print(f"KNOWN {name:48s} {secs:7.1f}s  {why} ({known[name]})", flush=True)
-                return
-            counts["passed" if status == "PASS" else "failed"] += 1
-            print(f"{status:5s} {name:48s} {secs:7.1f}s  {why}", flush=True)
+            if label == "KNOWN":
+                counts["known"] += 1
+            elif label == "UNEXPECTED":
+                counts["unexpected"] += 1
+                counts["failed"] += 1
+                label = "FAIL"
+            else:
+                counts["passed" if label == "PASS" else "failed"] += 1
+            print(f"{label:5s} {name:48s} {secs:7.1f}s  {why}", flush=True)
+
+    # An entry whose known issue cannot be read is not run
+    for test, seed in runs:
+        if test["name"] in broken:
+            counts["failed"] += 1
+            name = f"{test['name']}_s{seed}"
+            print(f"FAIL  {name:48s} {0.0:7.1f}s  {broken[test['name']]}", flush=True)
+    runs = [(t, s) for t, s in runs if t["name"] not in broken]
 
     scheduler = pool.Scheduler(pool.Slots(args.jobs))
     for test, seed in runs:
         scheduler.submit(expected[f"{test['name']}_s{seed}"], job, test, seed)
     scheduler.run()
-    if counts["expected"]:
-        print(f"{counts['expected']} known issues failed as listed")
+    if counts["known"]:
+        print(f"{counts['known']} known issues failed as listed")
+    if counts["unexpected"]:
+        print(f"{counts['unexpected']} known issues passed unexpectedly")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     return 1 if counts["failed"] else 0
 
