@@ -71,7 +71,10 @@ COV_BUILD      Output folder (build/coverage by default).
 
 The target fails when any of the following holds:
 
-* A bench does not build, or a run fails that carries no known issue.
+* A bench does not build, a run fails that carries no known issue, or a
+  run listed as a known issue passes or fails other than as listed (by
+  its test entry, or by dv/coverage/known_issues.txt for the coverage
+  build alone).
 * Line or branch coverage over rtl/ is under 90% after exclusions.
 * A cover point listed by a run entry was not hit in any passing run,
   unless every run that lists it fails as a known issue. Such a point is

@@ -3,7 +3,9 @@
 # run_coverage.py : line, branch and cover-point coverage of the tests
 # ==============================================================================
 """Only passing runs add data. A run that fails adds none, even when its
-entry carries a known issue."""
+entry carries a known issue. A run listed as a known issue, by its test entry
+or by dv/coverage/known_issues.txt, must fail exactly as listed, as in the
+test runner."""
 
 import argparse
 import os
@@ -20,8 +22,9 @@ import yaml
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+import known_issues  # noqa: E402
 import pool  # noqa: E402
-from run_tests import expected_seconds  # noqa: E402
+from run_tests import expected_seconds, judge  # noqa: E402
 
 DEFAULT_LISTS = ["unit_acq", "unit_aoa", "unit_cir", "unit_fe", "unit_fp", "unit_host",
                  "unit_rake", "unit_rx", "unit_sts", "unit_tx", "top", "integ"]
@@ -33,6 +36,11 @@ WAIVERS = ROOT / "rtl" / "lint_waivers.vlt"
 COVER_LINE = re.compile(r"^cover (\S+) (\d+)\s*$")
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 BUILD_SECONDS = 300.0
+KNOWN_FILE = ROOT / "dv" / "coverage" / "known_issues.txt"
+
+# Failure reports of the testbench and of Verilator ($error, $fatal and failed
+# assertions)
+ERROR_LINES = known_issues.TB_ERROR_LINE + r"|^(\[\d+\] )?%(Error|Fatal)"
 
 
 # ------------------------------------------------------------------------------
@@ -101,8 +109,12 @@ def run_one(test, seed, binary, build_root, pre_cache=None):
     cpu = 0.0
 
     def result(status, why):
+        (run / "result.txt").write_text(f"{status} {why}".rstrip() + "\n")
         return name, status, why, time.time() - start, cpu
 
+    outcome = run / "result.txt"
+    if outcome.exists():
+        outcome.unlink()
     with log.open("w") as out:
         code, cpu = pool.run_pre(test.get("pre", []), run, ROOT, out, pre_cache, expand)
         if code:
@@ -250,13 +262,13 @@ def tally(points, rules):
 
 
 def earlier_result(run):
-    log = run / "run.log"
-    if not log.is_file():
+    outcome = run / "result.txt"
+    if not (run / "run.log").is_file() or not outcome.is_file():
         return "FAIL", "not run"
-    text = log.read_text(errors="replace")
-    if "TEST PASSED" in text and "TEST FAILED" not in text and (run / "coverage.dat").is_file():
-        return "PASS", ""
-    return "FAIL", "earlier run failed"
+    status, _, why = outcome.read_text().strip().partition(" ")
+    if status == "PASS" and not (run / "coverage.dat").is_file():
+        return "FAIL", "no coverage data written"
+    return (status, why) if status in ("PASS", "FAIL") else ("FAIL", "unreadable result")
 
 
 def percent(hit, total):
@@ -309,18 +321,29 @@ def main():
             for s in (t.get("seeds", [1])
                       if args.seeds == "all" or t.get("known_issue")
                       else t.get("seeds", [1])[:1])]
-    known = {f"{t['name']}_s{s}": t.get("known_issue") for t, s in runs}
-
-    # Runs that fail only in the coverage simulator, whose random draws differ
-    known_file = ROOT / "dv" / "coverage" / "known_issues.txt"
-    if known_file.exists():
-        for line in known_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                if name in known:
-                    known[name] = known[name] or reason.strip()
     failures = []
     results = {}
+
+    def verdict(name, status, why):
+        label, said = judge(status, why, build_root / "runs" / name / "run.log",
+                            known.get(name), ERROR_LINES)
+        return ("FAIL", said) if label == "UNEXPECTED" else (label, said)
+
+    # Known issues of the test lists, replaced run by run by those of the
+    # coverage simulator, whose random draws differ
+    known = {}
+    every = load_tests(sorted(p.stem for p in (ROOT / "dv" / "tests").glob("*.yaml")))
+    names = {f"{t['name']}_s{s}" for t in every for s in t.get("seeds", [1])}
+    try:
+        for test in tests:
+            for seed, expectation in known_issues.from_entry(test).items():
+                known[f"{test['name']}_s{seed}"] = expectation
+        own = known_issues.read_list(KNOWN_FILE)
+    except ValueError as error:
+        raise SystemExit(f"coverage: {error}")
+    for name in sorted(set(own) - names):
+        failures.append(f"{KNOWN_FILE.name} lists {name}, which is no run of dv/tests")
+    known.update(own)
 
     # Every bench is built with two job slots, and its runs start as soon as
     # it is built
@@ -362,10 +385,10 @@ def main():
                 name, status, why, secs, cpu = (f"{test['name']}_s{seed}", "FAIL",
                                                 f"runner error: {error}", 0.0, 0.0)
             record.add("cover", name, cpu, secs, status)
+            label, said = verdict(name, status, why)
             with lock:
                 results[name] = (status, why)
-                label = "KNOWN" if status == "FAIL" and known.get(name) else status
-                print(f"{label:5s} {name:48s} {secs:7.1f}s  {why}", flush=True)
+                print(f"{label:5s} {name:48s} {secs:7.1f}s  {said}", flush=True)
 
         def build_job(key, flist, top):
             try:
@@ -399,9 +422,10 @@ def main():
         if name not in results:
             results[name] = earlier_result(build_root / "runs" / name)
 
-    for name, (status, why) in sorted(results.items()):
-        if status == "FAIL" and not known.get(name):
-            failures.append(f"run {name} failed: {why}")
+    verdicts = {name: verdict(name, *result) for name, result in results.items()}
+    for name, (label, said) in sorted(verdicts.items()):
+        if label == "FAIL":
+            failures.append(f"run {name}: {said}")
 
     # Merge the data of passing runs
     passed = [n for n, (s, _) in sorted(results.items()) if s == "PASS"]
@@ -505,8 +529,7 @@ def main():
     for point in sorted(set(listed) | set(hits)):
         state = "hit" if hits.get(point) else "MISSED"
         only_known = point in listed and all(
-            known.get(name) and results.get(name, ("FAIL", ""))[0] == "FAIL"
-            for name in listed[point])
+            verdicts.get(name, ("FAIL", ""))[0] == "KNOWN" for name in listed[point])
         if not hits.get(point) and only_known:
             state = "MISSED, listed only by known-issue runs"
         report.append(f"  {point:36s} {hits.get(point, 0):6d}  {state}"
@@ -529,9 +552,8 @@ def main():
 
     # Runs
     report += ["", "Runs"]
-    for name, (status, why) in sorted(results.items()):
-        label = "KNOWN" if status == "FAIL" and known.get(name) else status
-        report.append(f"  {label:5s} {name:48s} {why}")
+    for name, (label, said) in sorted(verdicts.items()):
+        report.append(f"  {label:5s} {name:48s} {said}")
 
     # Which RTL was measured, as recorded when the last runs started
     state = build_root / "rtl_state.txt"
