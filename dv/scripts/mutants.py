@@ -10,7 +10,8 @@ draw  picks lines once with shuf across the named units and writes new rows of
 run   applies each row of the units listed in dv/mutants/active.txt to a copy
       of the repository and runs that row's test there. A test that fails,
       including by its cycle watchdog, kills the mutant. A build error or a
-      wall-clock time-out is no kill.
+      wall-clock time-out is no kill. A seed listed as a known issue kills
+      the mutant when it passes or fails other than as listed.
 """
 
 import argparse
@@ -25,6 +26,7 @@ import threading
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import known_issues  # noqa: E402
 import pool  # noqa: E402
 import run_tests  # noqa: E402
 
@@ -232,6 +234,25 @@ def classify(status, why, log):
     return "NOBUILD" if COMPILE_ERROR.search(text) else "KILLED"
 
 
+def known_outcome(test, seed, status, why, log, errors):
+    """A seed listed as a known issue that fails exactly as listed counts as
+    passed, and one that passes counts as failed."""
+    try:
+        expectation = known_issues.from_entry(test).get(seed)
+    except ValueError as error:
+        return "FAIL", f"runner error: {error}"
+    if expectation is None:
+        return status, why
+    if errors is None and run_tests.FINISHED.match(why):
+        return "FAIL", "runner error: no SIM_ERROR_LINE to judge the listed failure"
+    label, judged = run_tests.judge(status, why, log, expectation, errors)
+    if label == "KNOWN":
+        return "PASS", ""
+    if label == "UNEXPECTED":
+        return "FAIL", judged
+    return status, why
+
+
 def cmd_run(args):
     rows = read_table()
     if not rows:
@@ -253,6 +274,7 @@ def cmd_run(args):
     scheduler = pool.Scheduler(pool.Slots(args.jobs))
     results = {}
     lock = threading.Lock()
+    errors = run_tests.error_lines()
     pool.install_stop_handlers()
 
     def decide(mutant, status, why):
@@ -284,8 +306,8 @@ def cmd_run(args):
         if mutant.status is not None:
             return
         record.add("mutant", f"{mutant.row['id']}:{name}", cpu, secs, status)
-        if test.get("known_issue") and status == "FAIL":
-            status, why = "PASS", ""
+        status, why = known_outcome(test, seed, status, why,
+                                    mutant.work / "build" / name / "run.log", errors)
         outcome = classify(status, why, mutant.work / "build" / name / "run.log")
         if outcome == "KILLED":
             if decide(mutant, "KILLED", f"{mutant.row['test']} ({name})"):
