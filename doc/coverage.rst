@@ -212,12 +212,17 @@ not listed as a known issue.
 5 Failures and gaps
 ===================
 
-dv/coverage/known_issues.txt lists no run. The run that failed is that
-of the top.yaml entry that carries a known issue and fails in the
-simulator as well: top_rx_hdr_gap_low (seed 1). It adds no data. Its
-cover points are also listed by its own seed 2, which passed, and every
-one was hit. A cover point listed only by runs that fail as
-known issues would be reported as unmet without failing the target.
+dv/coverage/known_issues.txt lists two runs whose failure in the
+Verilator build differs from that of their test entry, because that build
+stops at the first failed assertion or testbench error.
+top_rx_hdr_gap_low (seed 1) stops at a_small_motion, before the false SFD
+that its top.yaml entry names. acq_weak_sfd_pair stops at the SFD
+time-out and reports no wrong sign for pair 23 (k=24), whose expected sign
+the testbench reads past the end of SFD_NEG. Neither run adds data. The
+cover points of top_rx_hdr_gap_low are also listed by its own seed 2,
+which passed, and every one was hit. A cover point listed only by runs
+that fail as known issues would be reported as unmet without failing the
+target.
 
 The following were not run or are not measured:
 
