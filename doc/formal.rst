@@ -53,7 +53,8 @@ way.
 the proved properties bound in as concurrent SVA (section 5). It fails when
 a proof ends in anything but PASS (a failed assertion, an induction that
 does not close, a time-out or a tool error) unless the proof is listed in
-dv/formal/known_issues.txt, and it fails when any SVA rerun fails. The
+dv/formal/known_issues.txt and fails on exactly the properties listed there.
+It also fails when a listed proof passes and when any SVA rerun fails. The
 time-out is 600 s for tx_fifo, tx_fifo_space, rx_buf, rx_abort and
 sts_gen, 400 s for each part of rx_buf_space and 300 s for the others. The
 parts of a split proof run three at a time (FORMAL_TASK_JOBS), and the proof passes

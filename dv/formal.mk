@@ -12,18 +12,9 @@ FORMAL_RTL     := $(wildcard rtl/common/*.sv rtl/tx/*.sv rtl/rx/*.sv rtl/host/*.
 .PHONY: formal formal-rtl formal-sva
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sva
-	@fail=0; for p in $(FORMAL_PROOFS); do \
-	  status=$$(cat $(FORMAL_BUILD)/$$p.status 2>/dev/null || echo MISSING); \
-	  known=$$(grep -s "^$$p " $(FORMAL_KNOWN) | head -n 1); \
-	  if [ "$$status" = PASS ]; then \
-	    echo "formal $$p: PASS"; \
-	    if [ -n "$$known" ]; then echo "  note: listed as a known issue but passes"; fi; \
-	  elif [ -n "$$known" ]; then \
-	    echo "formal $$p: $$status (known issue: $${known#* })"; \
-	  else \
-	    echo "formal $$p: $$status"; fail=1; \
-	  fi; \
-	done; \
+	@fail=0; \
+	$(PYTHON) dv/scripts/known_issues.py formal --build $(FORMAL_BUILD) --list $(FORMAL_KNOWN) \
+	  $(FORMAL_PROOFS) || fail=1; \
 	status=$$(cat $(FORMAL_BUILD)/sva.status 2>/dev/null || echo MISSING); \
 	echo "formal sva reruns: $$status"; [ "$$status" = PASS ] || fail=1; \
 	exit $$fail
