@@ -55,8 +55,9 @@ half), with C_a = h1 + h2 and C_b = h1 - h2. They drive the coarse offset
 estimate.
 
 The latency from o_smp of the front end to o_corr is 10 clocks, and
-o_corr.idx is the index of lane 0 of the window end. o_corr.valid is low
-for 342 clocks after reset and after every restart of the search.
+o_corr.idx is the index of lane 0 of the window end. o_corr.valid rises
+after reset and after every restart of the search at the clocks given in
+section 3.
 
 3 Detection
 ===========
@@ -92,9 +93,40 @@ still pending, which drops the candidate. A noise crossing just ahead of
 a strong preamble then cannot leave a weak candidate that a sidelobe of
 the next pair would confirm. The detection is confirmed when a sample within two of
 P_det + 2,048 is detected as well, and the largest such sample is the
-acquired peak. Without it the search resumes at once. The delayed half
-correlations have refilled 684 clocks after a restart. The look-back
-starts then, and detection 13 clocks later, when the look-back is full.
+acquired peak. Without it the search resumes at once.
+
+The look-back opens only when the correlator, the 1,024-sample delay and
+the metric pipeline hold samples of the running front end, and the search
+follows when the look-back is full. Clocks are counted from clock 0, in
+which i_rst_n rises (the first clock whose closing edge samples it high)
+or in which a restart is decided (for example the clock of rx_cmd.abort).
+The following table gives the first clock of each opening.
+
+==========================  ===========  =============
+Opening                     After reset  After restart
+==========================  ===========  =============
+o_corr.valid high           365          344
+look-back (refill_r 13)     706          685
+search (state ST_SEARCH)    720          699
+==========================  ===========  =============
+
+After reset the front end's output is known from clock 7 (FE_LATENCY in
+mub_acq_pkg, the latency of mub_fe), and every delay line, RAM word and
+pipeline register behind it holds power-up contents. One metric spans
+2,046 samples (1,022 of the correlation and the 1,024-sample delay), which
+are 682 clocks, and passes 17 register stages: 9 in the correlator, 6 in
+the metric and 2 that pick the largest lane. The metric of the best lane
+is therefore built from known samples alone from clock 7 + 682 + 17 = 706
+on, and the look-back opens in exactly that clock. o_corr.valid shares the
+count, so after reset it rises seven clocks after the first correlation
+of known samples. The threshold is valid from the end of the second
+energy window, because the first holds the front end's fill.
+
+After a restart every stage holds samples of the running front end, and
+the count covers the refill of the correlator and of the 1,024-sample
+delay (342 clocks each) and the look-back. The first metrics of that
+look-back still span some samples from before the restart, which passed
+the NCO at the frame's carrier offset.
 
 The window is needed because m[n] is not a delta. The aperiodic
 autocorrelations of a and b and their cross terms at the segment edges
@@ -254,7 +286,7 @@ therefore stay on over the whole STS.
 ==========
 
 The search restarts, with the NCO word set to 0 and the refill times of
-sections 2 and 3, in the cases given in the following table.
+section 3, in the cases given in the following table.
 
 =====================================================  ==========================
 Case                                                   Events
@@ -440,6 +472,24 @@ acq_sts                    STS frames of 1, 2 and 4 segments with the frame chec
                            release_fe within three clocks of the front end passing
                            sfd_idx + 5120 N_seg + 1,023 with no rxhdr, then a frame
                            with a header released on rxhdr.end_idx
+acq_x_start                from unknown state, with the front end's output unknown
+                           up to clock 7: the control state, events, timeline
+                           strobes and front-end controls known in every clock,
+                           o_corr only valid with known correlations, the metric
+                           known wherever the look-back or the search reads it, the
+                           look-back opened two clocks after the metric is first
+                           known and the openings of section 3, no candidate before
+                           the frame, then the frame checks
+acq_quiet_start            from a random state of mub_acq, with random front-end
+                           output up to clock 7 and then a silent input, whose zero
+                           threshold detects any metric left from the power-up
+                           contents: no candidate or event up to clock 1,100 and the
+                           openings of section 3, then the frame checks on noise
+acq_abort_after_acq        rx_cmd.arm low in the clock of acq_evt.acquired and
+                           rx_cmd.abort in the next, with arm low and with arm
+                           rising in the abort clock: one tl.abort, no pair or
+                           time-out, the openings of section 3 after the restart,
+                           the same preamble acquired again with the frame checks
 acq_weak_sfd_pair          the recorded front-end output of a frame at -15 dB per
                            sample with one weak SFD pair (below). The frame checks
                            against the float receiver's references except the

@@ -62,6 +62,20 @@ module mub_acq_ctrl
   // the candidate window together span a whole pair
   localparam int LOOK_CLOCKS = PAIR_SAMPLES / LANES + 1 - CAND_CLOCKS;
   localparam int SEARCH_CLEAR = METRIC_CLEAR + LOOK_CLOCKS;
+
+  // Largest lane, two stages
+  localparam int PICK_LATENCY = 2;
+
+  // After reset the delay lines and pipelines hold power-up contents, so the
+  // look-back opens only in the first clock whose metric spans samples of
+  // the front end's known output alone
+  localparam int METRIC_KNOWN = FE_LATENCY + (METRIC_SPAN + LANES - 1) / LANES + GOLAY_LATENCY
+                              + METRIC_LATENCY + PICK_LATENCY;
+  localparam int RESET_CLEAR = METRIC_KNOWN + LOOK_CLOCKS;
+
+  if (RESET_CLEAR >= 2 ** REFILL_W || SEARCH_CLEAR > RESET_CLEAR) begin : g_refill_check
+    $error("refill counts do not fit the refill counter");
+  end
   localparam int CONFIRM_LEAD = PAIR_SAMPLES - 3;
 
   // Release when lane 2 of the front end reaches the frame's end plus 1,024
@@ -105,7 +119,7 @@ module mub_acq_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      refill_r <= REFILL_W'(SEARCH_CLEAR);
+      refill_r <= REFILL_W'(RESET_CLEAR);
     end else if (restart) begin
       refill_r <= REFILL_W'(SEARCH_CLEAR);
     end else if (refill_r != '0) begin

@@ -19,7 +19,7 @@ module mub_acq_golay
 
   // Stages with delay lines of 32 clocks or more keep them in RAM
   localparam int RAM_MIN_CLOCKS = 32;
-  localparam int LATENCY = GOLAY_STAGES;
+  localparam int LATENCY = GOLAY_LATENCY;
 
   // ===========================================================================
   // Delay-and-add stages

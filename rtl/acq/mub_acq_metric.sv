@@ -120,6 +120,7 @@ module mub_acq_metric
   logic [         ENERGY_LOG2-1:0] energy_cnt_r;
   logic [                    15:0] energy_half_r;
   logic                            energy_valid_r;
+  logic                            energy_seen_r;
   logic [                    31:0] thr_prod_r;
   logic [               THR_W-1:0] thr_r;
   logic                            thr_valid_r;
@@ -142,16 +143,20 @@ module mub_acq_metric
       energy_cnt_r   <= '0;
       energy_half_r  <= '0;
       energy_valid_r <= 1'b0;
+      energy_seen_r  <= 1'b0;
       thr_prod_r     <= '0;
       thr_r          <= '1;
       thr_valid_r    <= 1'b0;
       thr_wait_r     <= '0;
     end else begin
+      // The first window after reset holds the front end's and the energy
+      // pipeline's power-up contents, so the threshold is valid from the second
       energy_cnt_r <= energy_cnt_r + 1'b1;
       if (energy_cnt_r == '1) begin
         energy_acc_r <= (ENERGY_W + ENERGY_LOG2)'(clock_e4);
         energy_half_r  <= 16'((energy_acc_r + (ENERGY_W + ENERGY_LOG2)'(clock_e4)) >> (ENERGY_LOG2 + 1));
-        energy_valid_r <= 1'b1;
+        energy_seen_r  <= 1'b1;
+        energy_valid_r <= energy_seen_r;
       end else begin
         energy_acc_r <= energy_acc_r + (ENERGY_W + ENERGY_LOG2)'(clock_e4);
       end

@@ -29,6 +29,18 @@ package mub_acq_pkg;
   // ---------------------------------------------------------------------------
   localparam int B_DELAY = SEG_SAMPLES;
   localparam int REFILL_CLOCKS = 342;
+
+  // The front end's output is known from this clock after reset on. It is
+  // the LATENCY of mub_fe, whose samples acquisition reads without a valid.
+  localparam int FE_LATENCY = 7;
+
+  // Register stages of the correlator and of the detection metric
+  localparam int GOLAY_LATENCY = GOLAY_STAGES;
+  localparam int METRIC_LATENCY = 6;
+
+  // Samples spanned by one correlation and by one detection metric
+  localparam int CORR_SPAN = 2 * (GOLAY_LEN - 1);
+  localparam int METRIC_SPAN = CORR_SPAN + B_DELAY;
   localparam int SFD_OFFSET = 1026;
   localparam int EST_PAIR = 4;
   // The candidate is the largest detected metric over 670 clocks (2,010
