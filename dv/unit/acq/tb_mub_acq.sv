@@ -98,9 +98,25 @@ module tb_mub_acq;
   bit                      replay_on = 1'b0;
   string                   case_dir;
 
-  always @(smp or replay_on) begin
+  // The front end's output before its first known sample after reset is
+  // given to acquisition as unknown (FILL_UNKNOWN) or random (FILL_RANDOM)
+  localparam int FILL_NONE = 0;
+  localparam int FILL_UNKNOWN = 1;
+  localparam int FILL_RANDOM = 2;
+
+  int                      fill_mode = FILL_NONE;
+  logic                    fe_filling = 1'b1;
+  logic [2*LANES*FE_W-1:0] fill_word;
+
+  always @(smp or replay_on or fe_filling or fill_word) begin
     longint clock;
     acq_smp = smp;
+    if (fe_filling && fill_mode == FILL_UNKNOWN) begin
+      acq_smp.idx = 'x;
+      acq_smp.s   = 'x;
+    end else if (fe_filling && fill_mode == FILL_RANDOM) begin
+      acq_smp.s = fill_word;
+    end
     clock   = longint'(smp.idx) / longint'(LANES);
     if (replay_on) begin
       for (int k = 0; k < LANES; k++) begin
@@ -610,6 +626,131 @@ module tb_mub_acq;
   end
 
   // ===========================================================================
+  // Start from unknown or random state
+  // ===========================================================================
+  // reset_clock counts from 0 in the clock in which rst_n rises. The checks
+  // read the values that each clock holds before its closing edge.
+  localparam int PICK_CLOCKS = 2;
+  // Openings after reset and after a restart, as the acquisition description gives them
+  localparam int RESET_LOOK_CLOCK = 706;
+  localparam int RESET_SEARCH_CLOCK = 720;
+  localparam int RESTART_CORR_CLOCK = 344;
+  localparam int RESTART_LOOK_CLOCK = 685;
+  localparam int RESTART_SEARCH_CLOCK = 699;
+  localparam int QUIET_CLOCKS = 1100;
+  localparam int X_REPORTS = 8;
+
+  int  reset_clock = -1;
+  bit  x_checks = 1'b0;
+  bit  quiet_checks = 1'b0;
+  int  x_failures = 0;
+  int  metric_known_clock = -1;
+  int  look_open_clock = -1;
+  int  search_clock = -1;
+  int  corr_open_clock = -1;
+  int  abort_clock = -1;
+  int  abort_look_clock = -1;
+  int  abort_search_clock = -1;
+  int  abort_corr_clock = -1;
+
+  function automatic void x_fail(string what);
+    x_failures++;
+    if (x_failures <= X_REPORTS) fail($sformatf("clock %0d after reset: %s", reset_clock, what));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_clock = -1;
+    end else begin
+      reset_clock++;
+    end
+    fe_filling <= reset_clock + 1 < u_fe.LATENCY;
+    fill_word  <= {$urandom, $urandom};
+
+    if (rst_n && x_checks) begin
+      // Control state
+      if ($isunknown(u_acq.u_ctrl.state_r)) x_fail("state_r unknown");
+      if ($isunknown(u_acq.u_ctrl.refill_r)) x_fail("refill_r unknown");
+      if ($isunknown({u_acq.u_ctrl.look_valid_r, u_acq.u_ctrl.look_left_r})) begin
+        x_fail("look-back state unknown");
+      end
+      if ($isunknown({u_acq.u_ctrl.cand_m_r, u_acq.u_ctrl.cand_high_r, u_acq.u_ctrl.cand_vals_r,
+                      u_acq.u_ctrl.cand_idx_r, u_acq.u_ctrl.cand_cnt_r})) begin
+        x_fail("candidate unknown");
+      end
+      if ($isunknown({u_acq.u_ctrl.arm_pending_r, u_acq.u_ctrl.raw_armed_r,
+                      u_acq.u_ctrl.raw_hit_r5, u_acq.u_ctrl.upd_r, u_acq.u_ctrl.pair_num_r,
+                      u_acq.u_ctrl.miss_r, u_acq.u_ctrl.hold_r, u_acq.u_ctrl.restart})) begin
+        x_fail("frame state unknown");
+      end
+      if ($isunknown({u_acq.u_ctrl.trk_arm_r, u_acq.u_ctrl.trk_confirm_r, u_acq.u_ctrl.fq_go_r,
+                      u_acq.u_ctrl.fq_clear_r, u_acq.u_ctrl.fq_mode_r})) begin
+        x_fail("unit commands unknown");
+      end
+      if ($isunknown({u_acq.u_track.state_r, u_acq.trk_done, u_acq.trk_found,
+                      u_acq.u_freq.state_r, u_acq.fq_busy, u_acq.fq_fine_done,
+                      u_acq.fq_reject, u_acq.thr_valid})) begin
+        x_fail("pair window or carrier unit state unknown");
+      end
+      if ($isunknown(evt)) x_fail("acq_evt unknown");
+      if ($isunknown({tl.frame_start, tl.pair, tl.est_start, tl.sfd, tl.release_fe, tl.abort})) begin
+        x_fail("timeline strobes unknown");
+      end
+      if ($isunknown({corr.valid, fectl.nco_load, fectl.hold_dc, fectl.hold_agc})) begin
+        x_fail("o_corr.valid or front-end control unknown");
+      end
+
+      // Data that the control reads must be known where it reads it
+      if (corr.valid && $isunknown({corr.idx, corr.ca, corr.cb})) begin
+        x_fail("o_corr.valid with unknown correlations");
+      end
+      if ((u_acq.u_ctrl.look_on || u_acq.u_ctrl.state_r != 3'd0)
+          && $isunknown({u_acq.u_ctrl.any_det_b2, u_acq.u_ctrl.best_b2, u_acq.u_ctrl.best_idx_b2})) begin
+        x_fail("look-back or search reads an unknown metric");
+      end
+
+      // First clock of the metric's last known stretch
+      if ($isunknown(u_acq.metric.lane)) begin
+        metric_known_clock = -1;
+      end else if (metric_known_clock < 0) begin
+        metric_known_clock = reset_clock;
+      end
+    end
+
+    // Openings after reset and after rx_cmd.abort, counted from its clock
+    if (rst_n) begin
+      if (look_open_clock < 0 && u_acq.u_ctrl.look_on === 1'b1) look_open_clock = reset_clock;
+      if (search_clock < 0 && u_acq.u_ctrl.state_r === 3'd1) search_clock = reset_clock;
+      if (corr_open_clock < 0 && corr.valid === 1'b1) corr_open_clock = reset_clock;
+      if (rx_cmd.abort) begin
+        abort_clock       = 0;
+        abort_look_clock  = -1;
+        abort_search_clock = -1;
+        abort_corr_clock  = -1;
+      end else if (abort_clock >= 0) begin
+        abort_clock++;
+        if (abort_look_clock < 0 && u_acq.u_ctrl.look_on) abort_look_clock = abort_clock;
+        if (abort_search_clock < 0 && u_acq.u_ctrl.state_r == 3'd1) abort_search_clock = abort_clock;
+        // o_corr.valid first falls, then rises again
+        if (abort_corr_clock < 0 && !corr.valid) begin
+          abort_corr_clock = -2;
+        end else if (abort_corr_clock == -2 && corr.valid) begin
+          abort_corr_clock = abort_clock;
+        end
+      end
+    end
+
+    // No candidate or acquisition before the first preamble
+    if (rst_n && quiet_checks) begin
+      if (!(u_acq.u_ctrl.state_r inside {3'd0, 3'd1}) || u_acq.u_ctrl.look_valid_r
+          || evt != '0 || tl.frame_start || tl.pair) begin
+        x_fail($sformatf("candidate or event without a preamble, state %0d, look-back %0d",
+                         u_acq.u_ctrl.state_r, u_acq.u_ctrl.look_valid_r));
+      end
+    end
+  end
+
+  // ===========================================================================
   // Watchdog
   // ===========================================================================
   always @(posedge clk) begin
@@ -856,6 +997,17 @@ module tb_mub_acq;
       live.det_threshold = 16'(file_key({case_dir, "/case.txt"}, "det_threshold"));
       noise_sigma        = 0.0;
     end
+
+    // Unknown or random state and front-end fill from the first clock
+    if (test_name == "x_start") begin
+      fill_mode = FILL_UNKNOWN;
+      x_checks  = 1'b1;
+    end
+    if (test_name == "quiet_start") begin
+      fill_mode   = FILL_RANDOM;
+      noise_sigma = 0.0;
+    end
+    if (test_name inside {"x_start", "quiet_start"}) quiet_checks = 1'b1;
 
     do_reset();
     @(negedge clk);
@@ -1336,6 +1488,117 @@ module tb_mub_acq;
         end
         check(acquired_count == 1 && timeout_count == 0, $sformatf(
               "%0d acquisitions, %0d time-outs", acquired_count, timeout_count));
+      end
+
+      // From unknown state, with the front end's fill unknown: control known
+      // in every clock, the look-back opened in the first clock whose
+      // metric is known, no candidate on noise, then the basic frame
+      "x_start": begin
+        while (reset_clock < QUIET_CLOCKS) @(posedge clk);
+        quiet_checks = 1'b0;
+        $display("metric known from clock %0d, look-back from %0d, search from %0d, o_corr.valid from %0d",
+                 metric_known_clock, look_open_clock, search_clock, corr_open_clock);
+        check(metric_known_clock >= 0 && look_open_clock == metric_known_clock + PICK_CLOCKS,
+              $sformatf("look-back opened in clock %0d, metric known from clock %0d",
+                        look_open_clock, metric_known_clock));
+        check(look_open_clock == RESET_LOOK_CLOCK && search_clock == RESET_SEARCH_CLOCK,
+              $sformatf("look-back from clock %0d and search from %0d, expected %0d and %0d",
+                        look_open_clock, search_clock, RESET_LOOK_CLOCK, RESET_SEARCH_CLOCK));
+        run_frame(real'($urandom_range(0, 63)) / 64.0, 0.0, 2.0, 16, -1, 0);
+        check(x_failures == 0, $sformatf("%0d clocks with unknown control", x_failures));
+      end
+
+      // From a random state, with random samples in the front end's fill and
+      // a silent input, whose energy and so the threshold are zero: any
+      // metric left from the power-up contents is detected. Then noise, and
+      // the basic frame once the threshold has settled.
+      "quiet_start": begin
+        while (reset_clock < QUIET_CLOCKS) @(posedge clk);
+        quiet_checks = 1'b0;
+        check(look_open_clock == RESET_LOOK_CLOCK && search_clock == RESET_SEARCH_CLOCK,
+              $sformatf("look-back from clock %0d and search from %0d, expected %0d and %0d",
+                        look_open_clock, search_clock, RESET_LOOK_CLOCK, RESET_SEARCH_CLOCK));
+        check(x_failures == 0, $sformatf("%0d clocks with a candidate or event", x_failures));
+        @(negedge clk);
+        rx_cmd.arm  = 1'b0;
+        noise_sigma = 8.0;
+        wait_clocks(1000);
+        @(negedge clk);
+        rx_cmd.arm = 1'b1;
+        run_frame(real'($urandom_range(0, 63)) / 64.0, 0.0, 2.0, 16, -1, 0);
+      end
+
+      // An acquisition whose event meets rx_cmd.arm low, aborted in the next
+      // clock with arm low and then with arm rising in the abort clock. The
+      // search restarts, acquires the same preamble again and finds its SFD.
+      "abort_after_acq": begin
+        max_cycles = 300000;
+        for (int rearm = 0; rearm < 2; rearm++) begin
+          longint start;
+          int     fi;
+          int     waited;
+          clear_frame_record();
+          abort_count   = 0;
+          timeout_count = 0;
+          pair_count    = 0;
+          cfg.n_rep     = 8'd32;
+          start = start_after(1200);
+          fi = num_frames;
+          add_frame(start, real'($urandom_range(0, 63)) / 64.0, 100.0e3, 2.0, 32, -1);
+          frame_under_test = fi;
+
+          waited = 0;
+          while (!evt.acquired && waited < 12000) begin
+            @(negedge clk);
+            waited++;
+          end
+          check(evt.acquired, "acquisition not seen within 12000 clocks");
+          rx_cmd.arm = 1'b0;
+          @(negedge clk);
+          rx_cmd.abort = 1'b1;
+          rx_cmd.arm   = 1'(rearm);
+          @(negedge clk);
+          rx_cmd.abort = 1'b0;
+          wait_clocks(3);
+          check(abort_count == 1 && timeout_count == 0 && pair_count == 0, $sformatf(
+                "after the abort: %0d tl.abort, %0d time-outs, %0d pairs",
+                abort_count, timeout_count, pair_count));
+          check(u_acq.u_ctrl.state_r == 3'd0 && !fectl.hold_dc && !corr.valid,
+                "search not restarted by the abort");
+          if (rearm == 0) begin
+            wait_clocks(200);
+            check(acquired_count == 1 && abort_count == 1 && pair_count == 0,
+                  "events while disarmed");
+            @(negedge clk);
+            rx_cmd.arm = 1'b1;
+          end
+
+          wait_event(sfd_count, 1, 40 * PAIR_SAMPLES / LANES, "SFD after the restart");
+          if (rearm == 1) begin
+            $display("after the abort: o_corr.valid from clock %0d, look-back from %0d, search from %0d",
+                     abort_corr_clock, abort_look_clock, abort_search_clock);
+            check(abort_corr_clock == RESTART_CORR_CLOCK && abort_look_clock == RESTART_LOOK_CLOCK
+                  && abort_search_clock == RESTART_SEARCH_CLOCK, $sformatf(
+                  "after the abort: o_corr.valid from clock %0d, look-back from %0d, search from %0d",
+                  abort_corr_clock, abort_look_clock, abort_search_clock));
+          end
+          check(acquired_count == 2 && timeout_count == 0, $sformatf(
+                "%0d acquisitions, %0d time-outs", acquired_count, timeout_count));
+          if (sfd_count >= 1) begin
+            check(fabs(last_sfd_pos - expected_sfd(fi)) <= 0.75, $sformatf(
+                  "sfd_idx with fraction %0.3f, expected %0.3f", last_sfd_pos, expected_sfd(fi)));
+            check(est_pair == 4, $sformatf("est_start on pair %0d", est_pair));
+          end
+          @(negedge clk);
+          rxhdr.end_idx = SIDX_W'(last_sfd_idx + 600);
+          rxhdr.valid   = 1'b1;
+          @(negedge clk);
+          rxhdr.valid = 1'b0;
+          wait_event(release_count, 1, 1200, "release");
+          frames[fi].active = 1'b0;
+          frame_under_test  = -1;
+          wait_clocks(2000);
+        end
       end
 
       default: fail($sformatf("unknown test %s", test_name));
