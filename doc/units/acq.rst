@@ -99,8 +99,11 @@ The look-back opens only when the correlator, the 1,024-sample delay and
 the metric pipeline hold samples of the running front end, and the search
 follows when the look-back is full. Clocks are counted from clock 0, in
 which i_rst_n rises (the first clock whose closing edge samples it high)
-or in which a restart is decided (for example the clock of rx_cmd.abort).
-The following table gives the first clock of each opening.
+or in which a restart is decided (the clock of rx_cmd.abort or
+rx_cmd.restart, or the clock before the acq_evt.sfd_timeout or released
+that ends a frame). The following table gives the first clock of each
+opening, as acq_x_start and acq_abort_after_acq measure them (make test-sim
+TESTS=unit_acq).
 
 ==========================  ===========  =============
 Opening                     After reset  After restart

@@ -76,6 +76,7 @@ module mub_acq_ctrl
   if (RESET_CLEAR >= 2 ** REFILL_W || SEARCH_CLEAR > RESET_CLEAR) begin : g_refill_check
     $error("refill counts do not fit the refill counter");
   end
+
   localparam int CONFIRM_LEAD = PAIR_SAMPLES - 3;
 
   // Release when lane 2 of the front end reaches the frame's end plus 1,024
