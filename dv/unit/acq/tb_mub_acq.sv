@@ -640,18 +640,20 @@ module tb_mub_acq;
   localparam int QUIET_CLOCKS = 1100;
   localparam int X_REPORTS = 8;
 
-  int  reset_clock = -1;
-  bit  x_checks = 1'b0;
-  bit  quiet_checks = 1'b0;
-  int  x_failures = 0;
-  int  metric_known_clock = -1;
-  int  look_open_clock = -1;
-  int  search_clock = -1;
-  int  corr_open_clock = -1;
-  int  abort_clock = -1;
-  int  abort_look_clock = -1;
-  int  abort_search_clock = -1;
-  int  abort_corr_clock = -1;
+  int   reset_clock = -1;
+  bit   x_checks = 1'b0;
+  bit   quiet_checks = 1'b0;
+  int   x_failures = 0;
+  int   metric_known_clock = -1;
+  int   look_open_clock = -1;
+  int   search_clock = -1;
+  int   corr_open_clock = -1;
+  int   abort_clock = -1;
+  int   abort_look_clock = -1;
+  int   abort_search_clock = -1;
+  int   abort_corr_clock = -1;
+  // Unknown in a four-state simulator only
+  logic never_driven;
 
   function automatic void x_fail(string what);
     x_failures++;
@@ -723,10 +725,10 @@ module tb_mub_acq;
       if (search_clock < 0 && u_acq.u_ctrl.state_r === 3'd1) search_clock = reset_clock;
       if (corr_open_clock < 0 && corr.valid === 1'b1) corr_open_clock = reset_clock;
       if (rx_cmd.abort) begin
-        abort_clock       = 0;
-        abort_look_clock  = -1;
+        abort_clock        = 0;
+        abort_look_clock   = -1;
         abort_search_clock = -1;
-        abort_corr_clock  = -1;
+        abort_corr_clock   = -1;
       end else if (abort_clock >= 0) begin
         abort_clock++;
         if (abort_look_clock < 0 && u_acq.u_ctrl.look_on) abort_look_clock = abort_clock;
@@ -1494,6 +1496,7 @@ module tb_mub_acq;
       // in every clock, the look-back opened in the first clock whose
       // metric is known, no candidate on noise, then the basic frame
       "x_start": begin
+        check($isunknown(never_driven), "x_start needs a four-state simulator");
         while (reset_clock < QUIET_CLOCKS) @(posedge clk);
         quiet_checks = 1'b0;
         $display("metric known from clock %0d, look-back from %0d, search from %0d, o_corr.valid from %0d",
