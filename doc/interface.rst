@@ -59,13 +59,15 @@ timestamp of a frame less its TX time is the path delay.
 2 Reset
 =======
 
-While i_rst_n is low and in the clock in which it rises, no port accepts
-or offers a transfer: o_pready, o_tx_tready and o_rx_tvalid are low,
-o_dac_valid is zero with zero samples, o_irq, o_rf_tx_en and o_rf_rx_en
-are low and o_gain holds its reset value. Reset clears the device time,
-all banks to their reset values, both FIFOs and every frame in progress.
-The first clock after i_rst_n has been sampled high accepts an APB
-access, a transmit beat and a receive handshake.
+While i_rst_n is low, o_pready, o_tx_tready and o_rx_tvalid are low and
+o_dac_valid is zero with zero samples. o_irq, o_rf_tx_en, o_rf_rx_en,
+o_ant_sel and o_gain are registered, so they keep their values in the
+first clock in which i_rst_n is low. From the clock after that first
+clock, through the clock in which i_rst_n rises, o_irq, o_rf_tx_en,
+o_rf_rx_en and o_ant_sel are low and o_gain is 0. Reset clears the device
+time, all banks to their reset values, both FIFOs and every frame in
+progress. The first clock after i_rst_n has been sampled high accepts an
+APB access, a transmit beat and a receive handshake.
 
 3 Transmit stream
 =================
@@ -74,9 +76,10 @@ The MAC writes one packet per frame: the MAC header octets followed by
 the payload octets, packed from octet 0 of the first beat. Every beat but
 the last has all four i_tx_tkeep bits set. The last beat carries
 i_tx_tlast and a contiguous i_tx_tkeep starting at bit 0. A frame is
-started only when its whole packet is buffered. The buffer holds 2,048
-octets. A packet of no octets (no MAC header and an empty payload) is
-written as one beat with i_tx_tlast high and i_tx_tkeep zero.
+started only when its whole packet is buffered. The buffer holds 512
+words of four octets, and every packet starts on a new word. A packet of
+no octets (no MAC header and an empty payload) is written as one beat
+with i_tx_tlast high and i_tx_tkeep zero.
 
 A packet of more than 1,516 octets is cut on write. The port keeps
 o_tx_tready high and discards the rest of the packet through its last
@@ -124,7 +127,7 @@ Unlisted bits are zero. The flags are given in the following table.
 =====  ===================  ==================================================
 Bit    Name                 Set when
 =====  ===================  ==================================================
-0      HCS_ERR              the header check sequence failed
+0      HCS_ERR              the HCS of a valid header failed
 1      CRC_ERR              the payload CRC-32 failed
 2      HDR_INVALID          rate code 6 or 7, MAC header over 16 octets or
                             payload over 1,500 octets
@@ -136,6 +139,8 @@ Bit    Name                 Set when
 8      AOA_INVALID          an AoA frame gave no valid angle of arrival
                             (5.12.2)
 =====  ===================  ==================================================
+
+A header found invalid is not checked against its HCS.
 
 An STS frame has no header, so its packet holds only the four trailer
 words. The rate code, MAC header length and payload length are zero, and
@@ -259,7 +264,7 @@ Offset   Name                  Access  Content
 0x058    TXS_TIME_HI           RO      DAC-port SFD time, bits 39:32
 0x05C    TXS_ANT_TIME_LO       RO      antenna SFD time, bits 31:0
 0x060    TXS_ANT_TIME_HI       RO      antenna SFD time, bits 39:32
-0x064    TXS_POP               WO      any write removes the head record
+0x064    TXS_POP               WO      any write, whatever its strobes, removes the head record
 0x068    RX_AOA_INFO           RO      path magnitudes of the last STS packet
 0x080    FRAME_CFG             RW      shadow bank, frame format
 0x084    RF_CFG                RW      shadow bank, radio and receive mode
@@ -323,6 +328,12 @@ STATUS                20       RF_TX_EN          0          o_rf_tx_en
 STATUS                21       RF_RX_EN          0          o_rf_rx_en
 STATUS                22       STS_READY         0          key and both counter values loaded (5.11)
 STATUS                23       AOA_CAL_BUSY      0          a calibration run is in progress (5.12.4)
+TIME_LOAD_LO          31:0     TIME              0          time to load, bits 31:0
+TIME_LOAD_HI          7:0      TIME_HI           0          time to load, bits 39:32
+TX_TIME_LO            31:0     TIME              0          delayed start time, bits 31:0
+TX_TIME_HI            7:0      TIME_HI           0          delayed start time, bits 39:32
+COMMIT_TIME_LO        31:0     TIME              0          timed commit time, bits 31:0
+COMMIT_TIME_HI        7:0      TIME_HI           0          timed commit time, bits 39:32
 FRAME_CFG             2:0      RATE              3          rate code of transmitted frames, 0 to 5
 FRAME_CFG             8:4      MHR_LEN           0          MAC header octets, 0 to 16
 FRAME_CFG             12       STS_MODE          0          send and receive STS frames
@@ -385,20 +396,25 @@ STS_TX_Vi             31:0     TX_V              0          TX_V bytes 4i to 4i 
 STS_RX_Vi             31:0     RX_V              0          RX_V bytes 4i to 4i + 3, byte 4i in bits 31:24
 ====================  =======  ================  =========  ==========================================
 
+Every bit of TIME_LOAD_LO, TX_TIME_LO and COMMIT_TIME_LO reads back as
+written, bits 5:0 included, although the times they set ignore those bits.
 DET_THRESHOLD is the detection threshold relative to the mean detection
 metric of noise alone, FP_FACTOR the first-path threshold relative to the
 noise floor of the channel estimate, and AGC_TARGET the mean of
 re^2 + im^2 per ADC sample that the AGC aims at. The live registers reach
 o_live in the clock after the write and may be written at any time.
-AOA_CFG and AOA_CAL reach the AoA unit in the same way.
+AOA_CFG and AOA_CAL reach the AoA unit in the same way. With AGC_ENABLE
+clear, o_gain takes GAIN_MANUAL two clocks after the access clock of the
+write.
 
 5.3 Device time
 ---------------
 
-The device time starts at zero after reset and advances by 192 every
-clock. Bits 5:0 are always zero. A read of TIME_LO returns the time of its
-access clock and copies bits 39:32 of that time into TIME_HI, so a read of
-TIME_LO then TIME_HI gives one consistent 40-bit value.
+The device time advances by 192 every clock, and bits 5:0 are always
+zero. It is zero in the clock in which i_rst_n rises, so a read in the
+first clock after reset returns 192. A read of TIME_LO returns the time of
+its access clock and copies bits 39:32 of that time into TIME_HI, so a
+read of TIME_LO then TIME_HI gives one consistent 40-bit value.
 
 A write of CMD.TIME_LOAD in access clock a makes the time of clock a + 1
 equal to TIME_LOAD_HI:TIME_LOAD_LO with bits 5:0 cleared. A delayed start
@@ -492,11 +508,12 @@ Value  State       Meaning
 =====  ==========  ==================================================
 
 A write of CMD carries at most one sequencer command. When several of its
-bits 4:0 are set, ABORT is taken first, then TX_START_AT, TX_START,
-RX_START and RX_STOP, and the others are ignored. COMMIT, COMMIT_AT and
-TIME_LOAD act independently of the sequencer bits. The effect of each
-command in each state is given in the following table. "Ignored" sets
-ERROR.CMD_IGNORED and changes nothing.
+bits 4:0 are set, only the first of ABORT, TX_START_AT, TX_START, RX_START
+and RX_STOP is taken, and the others are dropped without setting
+ERROR.CMD_IGNORED. COMMIT, COMMIT_AT and TIME_LOAD act independently of
+the sequencer bits. The effect of each command in each state is given in
+the following table. "Ignored" sets ERROR.CMD_IGNORED and changes
+nothing.
 
 =============  ==================  ===============  ==============  ============================
 Command        IDLE                TX_WAIT,         TURNAROUND      LISTEN, RX_FRAME
@@ -533,15 +550,43 @@ rx_cmd.arm stays high for exactly N clocks if nothing is acquired, then
 the sequencer returns to IDLE and sets IRQ_STATUS.RX_TIMEOUT. An
 acquisition in the last clock wins.
 
-acq_evt.acquired in LISTEN starts a receive frame. In single mode
-(RX_CONTINUOUS clear) rx_cmd.arm falls in the next clock. In continuous
-mode it stays high. The frame ends at acq_evt.released or rx_evt.hdr_err,
-after which the sequencer listens again in continuous mode and returns to
-IDLE in single mode. At acq_evt.sfd_timeout (a false alarm) it listens
-again in both modes. In continuous mode, acq_evt.acquired in the clock of
-the event that ends a frame starts the next receive frame at once. RX_STOP
-during a receive frame clears the continuous mode, so the sequencer returns
-to IDLE when the frame ends.
+acq_evt.acquired counts only in a clock in which rx_cmd.arm is high. In
+LISTEN it starts a receive frame. In single mode (RX_CONTINUOUS clear)
+rx_cmd.arm falls in the next clock. In continuous mode it stays high. The
+frame ends at acq_evt.released or rx_evt.hdr_err, after which the
+sequencer listens again in continuous mode and returns to IDLE in single
+mode. At acq_evt.sfd_timeout (a false alarm) it listens again in both
+modes, unless RX_STOP was given during the frame. In continuous mode,
+acq_evt.acquired in the clock of the event that ends a frame starts the
+next receive frame at once. RX_STOP during a receive frame clears the
+continuous mode, so the sequencer returns to IDLE when the frame ends,
+whatever ends it. After acq_evt.sfd_timeout it is then in IDLE in the next
+clock. RX_STOP in the clock of an acquisition lets that frame run, as in
+RX_FRAME.
+
+An acquisition whose acq_evt.acquired comes in a clock in which
+rx_cmd.arm is low (the clock after LISTEN ended by its time-out or by
+RX_STOP, or after a TX start) starts no frame. rx_cmd.abort pulses in the
+next clock, and no RX_ACQ, RX_SFD, RX_DONE, counter change or packet
+follows.
+
+A preamble is confirmed on the pair after the one on which it is detected,
+and the channel estimate (5.10) starts four pairs after the confirming
+pair. A preamble whose first sample reaches the ADC port while the
+receiver listens, at least 697 clocks after the last restart of the search
+and at least RESET_CLEAR_CLOCKS clocks after the clock in which i_rst_n
+rises, is detected on its pair 0 and confirmed on pair 1 (air interface
+specification, section 2.2). The search restarts at acq_evt.released,
+acq_evt.sfd_timeout, rx_cmd.abort and rx_cmd.restart. The confirmation
+comes later when listening begins or the search restarts later, when the
+a peak of a pair stays under the detection threshold, and when the next
+pair misses the confirmation, which moves it two pairs later. The last two
+are to be expected near -15 dB per sample. A frame confirmed on pair
+N_rep - N_cir - 4 to N_rep - 5 has its estimate stopped by the first SFD
+pair and carries SHORT_EST. With the smallest N_rep allowed, N_cir + 8,
+that range starts at pair 4. A receive frame whose SFD has not completed within
+N_rep + 8 pairs of its acquisition ends in an SFD time-out, so the
+receiver's N_REP must be at least the sender's.
 
 REARM lasts only the clock after the access clock of an ABORT. The next
 register access completes two clocks after that access at the earliest,
@@ -554,12 +599,14 @@ frame is waiting, so the waiting frame's packet is discarded. No
 tx_cmd.drop is given for an STS frame. IRQ_STATUS.ABORT is set. The
 sequencer goes to IDLE, or with RX_REARM set in the active bank to REARM
 in clock a + 1 and LISTEN from clock a + 2, when rx_cmd.arm rises again.
+The DAC gives no sample after clock a + 1.
 
 o_rf_tx_en is high in TX_SEND, which lasts from the clock of tx_cmd.start
 through the clock of tx_stat.done (or of the refusal or the abort).
 o_rf_rx_en is high in LISTEN, RX_FRAME and REARM. o_ant_sel is the
 antenna port of the active bank, which cannot change during a frame. An
-AoA frame takes some of its segments on the other port (5.12.1).
+AoA frame takes some of its segments on the other port (5.12.1). Each of
+o_rf_tx_en, o_rf_rx_en and o_ant_sel is driven straight from a register.
 
 5.6 Delayed transmit
 --------------------
@@ -583,7 +630,7 @@ time is already past or inside the pipeline lead: tx_cmd.drop is given in
 clock c + 1 instead, the packet is discarded and a LATE record is
 written. For an STS frame no tx_cmd.drop is given, and the LATE record is
 written in the same clock as for a data frame.
-In a clock that loads the device time the sequencer does neither and
+In the access clock of a TIME_LOAD the sequencer does neither and
 evaluates D again in the next clock. With no load, a start whose clock
 c + 1 would be a + 1 or earlier is late, and the earliest start that is
 sent is in clock a + 2.
@@ -596,8 +643,9 @@ FIFO when its frame ends: at tx_stat.done, at a refusal, at the drop of a
 late start (one clock after tx_cmd.drop) and at an abort. A record written
 while the FIFO is full is lost and sets ERROR.TXS_OVERFLOW, unless a pop
 is made in the same clock. TXS_INFO and the time registers show the
-oldest record, and a write to TXS_POP removes it. A pop of an empty FIFO
-does nothing. The record fields are given in the following table.
+oldest record, and any write to TXS_POP, whatever its strobes, removes
+it. A pop of an empty FIFO does nothing. The record fields are given in
+the following table.
 
 ==================  =======  ==========  ==========================================
 Register            Bits     Field       Meaning
@@ -622,10 +670,10 @@ generation, port and delay are those of the active bank when the command
 was accepted. OCTETS is the octet count that tx_stat gives with the
 result of the start or drop. It is zero for NO_PACKET and 1,516 for a
 packet that was cut on write (BAD_LEN). An ABORTED record carries the
-count of the start's result when the abort came after that result, the
-count of the drop's result when a waiting delayed start was aborted, and
-zero when the abort came in the clock of tx_cmd.start. An abort in the
-clock of tx_stat.done leaves a SENT record.
+count of the start's result when the abort came after that result or in
+its clock, the count of the drop's result when a waiting delayed start
+was aborted, and zero when the abort came in the clock of tx_cmd.start.
+An abort in the clock of tx_stat.done leaves a SENT record.
 Every record of an STS frame carries zero OCTETS.
 
 5.8 Interrupts and errors
@@ -642,7 +690,7 @@ Register    Bit  Name            Set when
 ==========  ===  ==============  =========================================
 IRQ_STATUS  0    TX_DONE         a SENT record is written
 IRQ_STATUS  1    TX_FAIL         any other record is written
-IRQ_STATUS  2    RX_ACQ          acq_evt.acquired
+IRQ_STATUS  2    RX_ACQ          acq_evt.acquired with rx_cmd.arm high
 IRQ_STATUS  3    RX_SFD          acq_evt.sfd_found
 IRQ_STATUS  4    RX_DONE         rx_evt.frame_done
 IRQ_STATUS  5    RX_HDR_ERR      rx_evt.hdr_err
@@ -686,7 +734,9 @@ Bin b holds the exact integer sum over the accumulated pairs n of
 with C_a, C_b, P_n and q_n as the design description defines them for the
 estimate (section 3.5 there). The rails are 24-bit two's complement. For a
 single path with no noise every bin but the two plateau bins of the path
-is zero, apart from the correlation of the sample quantization.
+is zero, apart from the correlation of the sample quantization and a
+constant in every bin, -32 N_cir times the DC estimate of each rail,
+which holds the preamble's own mean (about 1/1,000 of the plateau).
 
 CIR_INFO.VALID is set when the estimate of a frame with at least one
 folded two-pair group has been read out to the first-path unit and the rake,
@@ -796,9 +846,9 @@ The frame passes when every one of these holds:
 
 Otherwise STS_FAIL is set. STS_DIFF and the quality are zero when the
 frame may not use its counter value, when no lag crosses the threshold and
-when an abort closes the packet. Because of the third rule, FP_WINDOW
-should be at most 56 bins for STS frames, so that the preamble search
-never reports a first path that the STS check cannot see. A frame that may
+when an abort closes the packet before the result. Because of the third
+rule, FP_WINDOW should be at most 56 bins for STS frames, so that the
+preamble search never reports a first path that the STS check cannot see. A frame that may
 not use its counter value sets ERROR.STS_KEY or ERROR.STS_LIMIT as on
 transmit, in the clock of its result.
 
@@ -856,6 +906,9 @@ a result in the clock of rx_cmd.abort       the result is discarded, with the ou
 a TX start accepted during an STS receive   the receive frame is aborted as in the row above
 frame, also in the clock of its SFD         (5.5). The transmit frame uses TX_V, so it takes no
                                             block of the frame being received
+ABORT during an STS receive frame after     the packet is closed with ABORTED and keeps the
+its result and before its packet is         result, so RX_V keeps the advance of a frame that
+written                                     passed
 a read of ACT_STS_TX_CTR or ACT_STS_RX_CTR  the value before the advance
 in the clock of an advance
 reset                                       K, TX_V, RX_V, their flags, STS_READY, RX_STS,
@@ -1062,6 +1115,10 @@ a result in the clock of rx_cmd.abort       the result is not passed on, with th
 a TX start accepted during an AoA receive   the receive frame is aborted as in the rows above.
 frame                                       o_ant_sel is on the bank's port from clock a + 1,
                                             so the transmit frame is sent on it
+ABORT during an AoA receive frame after     the packet is closed with ABORTED and keeps the
+the passed-on result and before its packet  STS result, so RX_V keeps the advance of a frame
+is written                                  that passed. The AoA fields are zero with
+                                            AOA_INVALID
 a commit requested during an AoA frame      it waits for the end of the frame (5.4), so
                                             AOA_MODE, STS_SEG and ANT_SEL never change within
                                             a frame
