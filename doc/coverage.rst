@@ -216,9 +216,9 @@ dv/coverage/known_issues.txt lists two runs whose failure in the
 Verilator build differs from that of their test entry, because that build
 stops at the first failed assertion or testbench error.
 top_rx_hdr_gap_low (seed 1) stops at a_small_motion, before the false SFD
-that its top.yaml entry names. acq_weak_sfd_pair stops at the SFD
-time-out and reports no wrong sign for pair 23 (k=24), whose expected sign
-the testbench reads past the end of SFD_NEG. Neither run adds data. The
+that its top.yaml entry names. acq_weak_sfd_pair stops at its first
+error, the SFD not seen after the time-out, before the summary lines that
+its unit_acq.yaml entry names. Neither run adds data. The
 cover points of top_rx_hdr_gap_low are also listed by its own seed 2,
 which passed, and every one was hit. A cover point listed only by runs
 that fail as known issues would be reported as unmet without failing the

@@ -573,7 +573,9 @@ module tb_mub_acq;
               corr.idx,
               tl.peak_idx
               ));
-        if (tl.sign_valid && track_bad == 0) begin
+        // A track past the SFD sits on data, whose signs are not checked
+        if (tl.sign_valid && track_bad == 0
+            && k < frames[frame_under_test].n_rep + SFD_PAIRS) begin
           bit exp_neg;
           bit exp_b_neg;
           exp_neg   = (k >= frames[frame_under_test].n_rep)
