@@ -447,7 +447,7 @@ A pending commit is applied in clock c when every one of these holds:
 * it was requested before clock c;
 * it is in boundary mode, or it is timed and due in clock c;
 * no frame is in progress in clock c;
-* acq_evt.acquired is low in clock c;
+* no acquisition counts in clock c (5.5);
 * no TX command is accepted in clock c.
 
 Applying copies the pending bank to the active bank and increments the
@@ -464,7 +464,7 @@ accepted until the clock of tx_stat.done. It ends earlier in the clock of
 a refusal by the transmit path (tx_stat.result_valid with a result other
 than TXR_OK), in the clock before tx_cmd.drop for a late start, and in the
 access clock of an abort. A receive frame is in progress from the clock
-after acq_evt.acquired until the clock of acq_evt.released,
+after an acquisition that counts (5.5) until the clock of acq_evt.released,
 acq_evt.sfd_timeout or rx_evt.hdr_err, or the access clock of an abort or
 of an accepted TX command. A commit that waits for a frame is therefore
 applied in the clock after the event that ends the frame. An acquisition
@@ -573,11 +573,12 @@ follows.
 A preamble is confirmed on the pair after the one on which it is detected,
 and the channel estimate (5.10) starts four pairs after the confirming
 pair. A preamble whose first sample reaches the ADC port while the
-receiver listens, at least 697 clocks after the last restart of the search
-and at least RESET_CLEAR_CLOCKS clocks after the clock in which i_rst_n
-rises, is detected on its pair 0 and confirmed on pair 1 (air interface
-specification, section 2.2). The search restarts at acq_evt.released,
-acq_evt.sfd_timeout, rx_cmd.abort and rx_cmd.restart. The confirmation
+receiver listens, at least 720 clocks after the clock in which i_rst_n
+rises and at least 699 clocks after the last restart of the search, is
+detected on its pair 0 and confirmed on pair 1 (air interface
+specification, section 2.2). The search restarts in the clock of
+rx_cmd.abort or rx_cmd.restart and in the clock before acq_evt.released
+or acq_evt.sfd_timeout. The confirmation
 comes later when listening begins or the search restarts later, when the
 a peak of a pair stays under the detection threshold, and when the next
 pair misses the confirmation, which moves it two pairs later. The last two
