@@ -212,9 +212,11 @@ not listed as a known issue.
 5 Failures and gaps
 ===================
 
-dv/coverage/known_issues.txt lists two runs whose failure in the
-Verilator build differs from that of their test entry, because that build
-stops at the first failed assertion or testbench error.
+dv/coverage/known_issues.txt lists three runs. The Verilator build of
+acq_x_start holds no unknown values, so that four-state test refuses to
+run there and adds no coverage. The other two fail in that build
+otherwise than their test entry says, because it stops at the first
+failed assertion or testbench error.
 top_rx_hdr_gap_low (seed 1) stops at a_small_motion, before the false SFD
 that its top.yaml entry names. acq_weak_sfd_pair stops at its first
 error, the SFD not seen after the time-out, before the summary lines that
