@@ -3,6 +3,8 @@
 # ==============================================================================
 
 import importlib.util
+import subprocess
+import sys
 import zlib
 from pathlib import Path
 
@@ -213,3 +215,16 @@ def test_gen_tx_vectors_flags_dac_floor(tmp_path):
                    "--lane", "0", "--seed", "629")
     _, info = read_frame(out / "frame.txt")
     assert info["model_decode"] == "0"
+
+
+# ------------------------------------------------------------------------------
+# fp_quantized_cases
+# ------------------------------------------------------------------------------
+def test_fp_quantized_case_file_matches_its_generator(tmp_path):
+    committed = SCRIPTS.parent / "tests" / "cases" / "fp_quantized" / "frames.txt"
+    header = committed.read_text().splitlines()[0]
+    argv = header.split("fp_quantized_cases.py", 1)[1].split()
+    out = tmp_path / "frames.txt"
+    subprocess.run([sys.executable, str(SCRIPTS / "fp_quantized_cases.py")] + argv
+                   + ["--out", str(out)], check=True, cwd=SCRIPTS.parents[1])
+    assert out.read_text() == committed.read_text()
