@@ -96,6 +96,8 @@ module mub_host
   logic                         apply;
   logic                         frame_busy;
   logic                         tx_accept;
+  logic                         acquired;
+  mub_acq_evt_s                 acq_evt;
   logic                         rf_tx_en;
   logic                         rf_rx_en;
   logic                         rx_timeout;
@@ -138,7 +140,7 @@ module mub_host
       .i_view     (view),
       .i_evt      (evt),
       .i_pkt_ready(i_tx_stat.pkt_ready),
-      .i_acq_evt  (i_acq_evt),
+      .i_acq_evt  (acq_evt),
       .i_rx_evt   (i_rx_evt),
       .i_ts       (i_ts),
       .i_rx_sts   (i_rx_sts),
@@ -169,7 +171,7 @@ module mub_host
       .i_sidx       (sidx_r),
       .i_frame_busy (frame_busy),
       .i_tx_accept  (tx_accept),
-      .i_acquired   (i_acq_evt.acquired),
+      .i_acquired   (acquired),
       .i_tx_advance (tx_advance),
       .i_tx_seg     (tx_seg),
       .i_rx_advance (rx_advance),
@@ -196,7 +198,7 @@ module mub_host
       rx_ok_r    <= 1'b0;
       rx_ready_r <= 1'b0;
       rx_seg_r   <= '0;
-    end else if (i_acq_evt.acquired) begin
+    end else if (acquired) begin
       rx_ok_r    <= sts_rx.ok;
       rx_ready_r <= sts_ready;
       rx_seg_r   <= cfg.sts_seg;
@@ -213,36 +215,43 @@ module mub_host
   // Sequencer
   // ===========================================================================
   mub_host_seq u_seq (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cmd        (cmd),
-      .i_tx_time    (times.tx_time),
-      .i_time_load  (times.time_load),
-      .i_sidx       (sidx_r),
-      .i_cfg        (cfg),
-      .i_apply      (apply),
-      .i_sts_tx_ok  (sts_tx.ok),
-      .i_sts_ready  (sts_ready),
-      .o_tx_cmd     (o_tx_cmd),
-      .i_tx_stat    (i_tx_stat),
-      .o_rx_cmd     (o_rx_cmd),
-      .i_acq_evt    (i_acq_evt),
-      .i_rx_evt     (i_rx_evt),
-      .o_frame_busy (frame_busy),
-      .o_tx_accept  (tx_accept),
-      .o_state      (state),
-      .o_rf_tx_en   (rf_tx_en),
-      .o_rf_rx_en   (rf_rx_en),
-      .o_txs_push   (txs_push),
-      .o_txs_rec    (txs_rec),
-      .o_rx_timeout (rx_timeout),
-      .o_abort      (abort),
-      .o_cmd_ignored(cmd_ignored),
-      .o_tx_advance (tx_advance),
-      .o_tx_seg     (tx_seg),
-      .o_sts_key    (tx_sts_key),
-      .o_sts_limit  (tx_sts_limit)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cmd         (cmd),
+      .i_tx_time     (times.tx_time),
+      .i_time_load   (times.time_load),
+      .i_sidx        (sidx_r),
+      .i_cfg         (cfg),
+      .i_apply       (apply),
+      .i_sts_tx_ok   (sts_tx.ok),
+      .i_sts_ready   (sts_ready),
+      .o_tx_cmd      (o_tx_cmd),
+      .i_tx_stat     (i_tx_stat),
+      .o_rx_cmd      (o_rx_cmd),
+      .i_acq_evt     (i_acq_evt),
+      .i_rx_evt      (i_rx_evt),
+      .o_frame_busy  (frame_busy),
+      .o_tx_accept   (tx_accept),
+      .o_acquired    (acquired),
+      .o_state       (state),
+      .o_rf_tx_en    (rf_tx_en),
+      .o_rf_rx_en    (rf_rx_en),
+      .o_txs_push    (txs_push),
+      .o_txs_rec     (txs_rec),
+      .o_rx_timeout  (rx_timeout),
+      .o_abort       (abort),
+      .o_cmd_ignored (cmd_ignored),
+      .o_tx_advance  (tx_advance),
+      .o_tx_seg      (tx_seg),
+      .o_sts_key     (tx_sts_key),
+      .o_sts_limit   (tx_sts_limit)
   );
+
+  // Registers see only an acquisition that starts a frame
+  always_comb begin
+    acq_evt          = i_acq_evt;
+    acq_evt.acquired = acquired;
+  end
 
   // ===========================================================================
   // TX status FIFO
@@ -306,7 +315,7 @@ module mub_host
   // verilog_format: on
   a_no_commit_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    apply |-> !frame_busy && !i_acq_evt.acquired && !o_tx_cmd.start);
+    apply |-> !frame_busy && !acquired && !o_tx_cmd.start);
   // The transmit path is idle whenever a receive frame is in progress
   a_one_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -315,6 +324,6 @@ module mub_host
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rf_tx_en |-> o_ant_sel == cfg.ant_sel);
   // A check result never meets the start of the next frame
   a_sts_result_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sts_res.valid |-> !i_acq_evt.acquired);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sts_res.valid |-> !acquired);
 
 endmodule

@@ -30,6 +30,7 @@ module mub_host_seq
 
     output logic           o_frame_busy,
     output logic           o_tx_accept,
+    output logic           o_acquired,
     output mub_seq_state_e o_state,
     output logic           o_rf_tx_en,
     output logic           o_rf_rx_en,
@@ -103,6 +104,8 @@ module mub_host_seq
   logic           [      23:0] turnaround_left_nxt;
   logic                        rx_continuous_r;
   logic                        rx_continuous_nxt;
+  logic                        stop_r;
+  logic                        stop_nxt;
   mub_tx_cmd_s                 tx_cmd_r;
   mub_tx_cmd_s                 tx_cmd_nxt;
   logic                        rx_abort_r;
@@ -140,6 +143,9 @@ module mub_host_seq
   logic tx_accept;
   logic rx_start_ok;
   logic rx_active;
+  logic rx_arm;
+  logic acquired;
+  logic acquired_late;
   logic result_now;
   logic result_refused;
   logic push_nxt;
@@ -152,6 +158,13 @@ module mub_host_seq
   assign tx_accept = tx_request && tx_state_ok;
   assign rx_start_ok = (state_r == SEQ_IDLE) || (state_r == SEQ_TURN);
   assign rx_active = (state_r == SEQ_LISTEN) || (state_r == SEQ_RX_FRAME) || (state_r == SEQ_REARM);
+  assign rx_arm = (state_r == SEQ_LISTEN) || ((state_r == SEQ_RX_FRAME) && rx_continuous_r);
+
+  // The acquisition unit decides on the arm of the clock before its event,
+  // so an event can arrive in the clock after listening ended. Such an event
+  // starts no frame and its receive path is aborted in the next clock.
+  assign acquired      = i_acq_evt.acquired && rx_arm;
+  assign acquired_late = i_acq_evt.acquired && !rx_arm;
 
   // The transmit path answers a start or drop in the clock after it
   assign result_now = (reply_due_r == REPLY_START) && i_tx_stat.result_valid;
@@ -174,6 +187,7 @@ module mub_host_seq
     listen_left_nxt     = listen_left_r;
     turnaround_left_nxt = turnaround_left_r;
     rx_continuous_nxt   = rx_continuous_r;
+    stop_nxt            = stop_r;
     tx_cmd_nxt          = '0;
     rx_abort_nxt        = 1'b0;
     push_nxt            = 1'b0;
@@ -243,7 +257,7 @@ module mub_host_seq
       end
 
       SEQ_LISTEN: begin
-        if (i_acq_evt.acquired) begin
+        if (acquired) begin
           state_nxt = SEQ_RX_FRAME;
         end else if (listen_left_r == 32'd1) begin
           state_nxt    = SEQ_IDLE;
@@ -257,7 +271,8 @@ module mub_host_seq
       SEQ_RX_FRAME: begin
         if (i_acq_evt.sfd_timeout || i_acq_evt.released || i_rx_evt.hdr_err) begin
           listen_left_nxt = i_cfg.listen_timeout;
-          if (rx_continuous_r && i_acq_evt.acquired) state_nxt = SEQ_RX_FRAME;
+          if (stop_r) state_nxt = SEQ_IDLE;
+          else if (rx_continuous_r && acquired) state_nxt = SEQ_RX_FRAME;
           else if (rx_continuous_r || i_acq_evt.sfd_timeout) state_nxt = SEQ_LISTEN;
           else state_nxt = SEQ_IDLE;
         end
@@ -281,6 +296,7 @@ module mub_host_seq
         SEQ_TX_WAIT, SEQ_TX_SEND: o_cmd_ignored = 1'b1;
         SEQ_RX_FRAME, SEQ_LISTEN: begin
           rx_continuous_nxt = 1'b0;
+          stop_nxt          = 1'b1;
           if (state_nxt == SEQ_LISTEN) state_nxt = SEQ_IDLE;
         end
         SEQ_IDLE, SEQ_TURN, SEQ_REARM: state_nxt = SEQ_IDLE;
@@ -312,6 +328,9 @@ module mub_host_seq
       end
     end
 
+    // Late acquisition
+    if (acquired_late) rx_abort_nxt = 1'b1;
+
     // Abort is accepted in every state
     if (i_cmd.abort_all) begin
       tx_cmd_nxt   = '0;
@@ -340,6 +359,9 @@ module mub_host_seq
         default: ;
       endcase
     end
+
+    // A stop is kept only while its frame lasts
+    if (state_nxt != SEQ_RX_FRAME) stop_nxt = 1'b0;
   end
 
   // ===========================================================================
@@ -369,6 +391,7 @@ module mub_host_seq
       listen_left_r     <= '0;
       turnaround_left_r <= '0;
       rx_continuous_r   <= 1'b0;
+      stop_r            <= 1'b0;
       tx_cmd_r          <= '0;
       rx_abort_r        <= 1'b0;
       restart_r         <= 1'b0;
@@ -382,6 +405,7 @@ module mub_host_seq
       listen_left_r     <= listen_left_nxt;
       turnaround_left_r <= turnaround_left_nxt;
       rx_continuous_r   <= rx_continuous_nxt;
+      stop_r            <= stop_nxt;
       tx_cmd_r          <= tx_cmd_nxt;
       rx_abort_r        <= rx_abort_nxt;
       restart_r         <= restart_nxt;
@@ -418,13 +442,14 @@ module mub_host_seq
   // Outputs
   // ===========================================================================
   assign o_tx_cmd = tx_cmd_r;
-  assign o_rx_cmd.arm = (state_r == SEQ_LISTEN) || ((state_r == SEQ_RX_FRAME) && rx_continuous_r);
+  assign o_rx_cmd.arm = rx_arm;
   assign o_rx_cmd.abort = rx_abort_r;
   assign o_rx_cmd.restart = restart_r;
   assign o_state = state_r;
   assign o_frame_busy     = (state_r == SEQ_TX_WAIT) || (state_r == SEQ_TX_SEND)
     || (state_r == SEQ_RX_FRAME);
   assign o_tx_accept = tx_accept;
+  assign o_acquired = acquired;
   assign o_rf_tx_en = (state_r == SEQ_TX_SEND);
   assign o_rf_rx_en = rx_active;
   assign o_abort = i_cmd.abort_all;
@@ -480,5 +505,13 @@ module mub_host_seq
   a_sts_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     result_now && start_sts_r && !start_ok_r |-> i_tx_stat.result != TXR_OK);
+  a_late_acquisition_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && acquired_late |=> o_rx_cmd.abort);
+  a_stopped_frame_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && (state_r == SEQ_RX_FRAME) && stop_r && !i_cmd.abort_all && !tx_request
+      && (i_acq_evt.sfd_timeout || i_acq_evt.released || i_rx_evt.hdr_err)
+    |=> state_r == SEQ_IDLE);
 
 endmodule

@@ -47,6 +47,7 @@ module formal_host_commit
   logic           apply;
   logic           frame_busy;
   logic           tx_accept;
+  logic           acquired;
   mub_tx_cmd_s    tx_cmd;
   mub_rx_cmd_s    rx_cmd;
   mub_seq_state_e state;
@@ -68,7 +69,7 @@ module formal_host_commit
       .i_sidx       (sidx_r),
       .i_frame_busy (frame_busy),
       .i_tx_accept  (tx_accept),
-      .i_acquired   (acq_evt.acquired),
+      .i_acquired   (acquired),
       .o_cfg        (cfg),
       .o_pending    (pending),
       .o_timed      (timed),
@@ -91,6 +92,7 @@ module formal_host_commit
       .i_rx_evt     (rx_evt),
       .o_frame_busy (frame_busy),
       .o_tx_accept  (tx_accept),
+      .o_acquired   (acquired),
       .o_state      (state),
       .o_rf_tx_en   (rf_tx_en),
       .o_rf_rx_en   (rf_rx_en),
@@ -121,6 +123,8 @@ module formal_host_commit
   mub_cfg_s              cfg_body;
   logic                  abort_prev_r;
   logic                  rearm_quiet_r;
+  logic                  late_r;
+  logic                  late_idle_r;
   mub_cfg_s              bank_body;
 
   assign request      = cmd.commit || cmd.commit_at;
@@ -136,7 +140,11 @@ module formal_host_commit
       rx_gen_r      <= '0;
       abort_prev_r  <= 1'b0;
       rearm_quiet_r <= 1'b0;
+      late_r        <= 1'b0;
+      late_idle_r   <= 1'b0;
     end else begin
+      late_r        <= acq_evt.acquired && !rx_cmd.arm;
+      late_idle_r   <= acq_evt.acquired && (state == SEQ_IDLE) && (cmd == '0);
       abort_prev_r  <= cmd.abort_all;
       rearm_quiet_r <= (state == SEQ_REARM) && (cmd == '0);
       if (request) begin
@@ -151,7 +159,7 @@ module formal_host_commit
       end
       apply_prev_r <= apply;
       if (apply) applied_r <= bank_r;
-      if (acq_evt.acquired) rx_gen_r <= cfg.gen;
+      if (acquired) rx_gen_r <= cfg.gen;
     end
     cfg_prev_r <= cfg;
   end
@@ -178,13 +186,13 @@ module formal_host_commit
       // Never inside a frame, nor with an acquisition or a start
       if (apply) begin
         assert (requested_r);
-        assert (!frame_busy && !tx_accept && !acq_evt.acquired && !tx_cmd.start);
+        assert (!frame_busy && !tx_accept && !acquired && !tx_cmd.start);
         assert (state != SEQ_TX_WAIT && state != SEQ_TX_SEND && state != SEQ_RX_FRAME);
         if (timed_r) assert (reached_r);
       end
 
       // A free pending bank goes at once
-      if (requested_r && (!timed_r || reached_r) && !frame_busy && !tx_accept && !acq_evt.acquired) begin
+      if (requested_r && (!timed_r || reached_r) && !frame_busy && !tx_accept && !acquired) begin
         assert (apply);
       end
 
@@ -198,6 +206,11 @@ module formal_host_commit
         assert (rx_cmd.abort && !tx_cmd.start);
       end
       if (rearm_quiet_r) assert (state == SEQ_LISTEN && rx_cmd.arm);
+
+      // An acquisition while not armed is aborted and starts nothing
+      if (acquired) assert (rx_cmd.arm);
+      if (late_r) assert (rx_cmd.abort);
+      if (late_idle_r) assert (state == SEQ_IDLE && !rx_cmd.arm && !frame_busy);
 
       // Model and bank agree, which makes the proof inductive
       assert (pending == requested_r);

@@ -849,8 +849,9 @@ module tb_host;
     t1 = time_of(a);
     check(data == t1[31:0], "TIME_LO after the wrap of the low word");
 
-    // Interrupt and error status, W1C and strobes
+    // Interrupt and error status, W1C and strobes. An acquisition counts only while armed.
     clear_status();
+    wr(A_CMD, C_RX_START);
     pulse(EV_ACQUIRED);
     pulse(EV_SFD_FOUND);
     pulse(EV_FRAME_DONE);
@@ -1624,6 +1625,345 @@ module tb_host;
   endtask
 
   // ===========================================================================
+  // Test: acquisition in the clock after listening ends
+  // ===========================================================================
+  // A late event in clock d is aborted in d + 1 and leaves no other trace
+  task automatic late_checks(input int d, input int arm_rises, input bit timeout,
+                             input string what);
+    logic [31:0] data;
+    check(rx_abort_clocks.size() == 1 && rx_abort_clocks[0] == d + 1, $sformatf(
+          "%s: rx_cmd.abort in %0d, expected one pulse in %0d (%0d pulses)",
+          what,
+          rx_abort_clocks.size() ? rx_abort_clocks[0] : -1,
+          d + 1,
+          rx_abort_clocks.size()
+          ));
+    check(arm_rise_clocks.size() == arm_rises, $sformatf(
+          "%s: %0d arm rises, expected %0d", what, arm_rise_clocks.size(), arm_rises));
+    check(restart_clocks.size() == 0, {what, ": no restart"});
+    rd(A_IRQ_STATUS, data);
+    check(!data[I_RX_ACQ], {what, ": no RX_ACQ"});
+    check(data[I_RX_TIMEOUT] == timeout, $sformatf(
+          "%s: RX_TIMEOUT %0b, expected %0b", what, data[I_RX_TIMEOUT], timeout));
+  endtask
+
+  task automatic test_late();
+    tb_bank_t    bank;
+    tb_bank_t    other;
+    txs_rec_t    r;
+    logic [31:0] data;
+    int          a;
+    int          b;
+    int          d;
+    int          n;
+
+    $display("test_late");
+    n = $urandom_range(20, 40);
+    bank = reset_bank();
+    bank.listen_timeout = 32'(n);
+    commit_now(bank);
+
+    // Acquisition in the last listening clock wins
+    clear_logs();
+    clear_status();
+    wr_at(A_CMD, C_RX_START, a);
+    pulse_at(EV_ACQUIRED, a + n);
+    to_clock(a + n + 3);
+    check(arm_fall_clocks.size() == 1 && arm_fall_clocks[0] == a + n + 1,
+          "acquisition in the last listening clock: arm falls after it");
+    check(rx_abort_clocks.size() == 0 && rf_rx_en, "acquisition in the last listening clock: frame");
+    rd(A_IRQ_STATUS, data);
+    check(data[I_RX_ACQ] && !data[I_RX_TIMEOUT],
+          "acquisition in the last listening clock: RX_ACQ without RX_TIMEOUT");
+    expect_state(ST_RX_FRAME, "acquisition in the last listening clock");
+    check(u_dut.rx_seg_r == 2'd0, "frame latch of the first frame");
+    pulse(EV_RELEASED);
+    wait_clocks(2);
+    expect_state(ST_IDLE, "after the frame");
+
+    // One clock after the time-out: no frame, the latch keeps the first frame's value
+    bank.sts_seg = 2'd2;
+    commit_now(bank);
+    clear_logs();
+    clear_status();
+    wr_at(A_CMD, C_RX_START, a);
+    d = a + n + 1;
+    pulse_at(EV_ACQUIRED, d);
+    to_clock(d + 1);
+    check(!rx_cmd.arm && !rf_rx_en, "late acquisition after the time-out: receiver off");
+    to_clock(d + 4);
+    check(arm_fall_clocks.size() == 1 && arm_fall_clocks[0] == d, "time-out: arm falls in d");
+    late_checks(d, 1, 1'b1, "late acquisition after the time-out");
+    check(u_dut.rx_seg_r == 2'd0, "late acquisition: frame latch unchanged");
+    check(cfg_change_clocks.size() == 0, "late acquisition: no commit");
+    expect_state(ST_IDLE, "late acquisition after the time-out");
+    bank.sts_seg = 2'd0;
+    bank.listen_timeout = 32'd0;
+    commit_now(bank);
+
+    // RX_STOP: acquisition in its access clock wins, one clock later it is late
+    clear_logs();
+    clear_status();
+    wr(A_CMD, C_RX_START);
+    fork
+      wr_at(A_CMD, C_RX_STOP, a);
+      pulse_at(EV_ACQUIRED, cyc + 2);
+    join
+    to_clock(a + 3);
+    check(rx_abort_clocks.size() == 0, "acquisition in the clock of RX_STOP: no abort");
+    bit_check(A_IRQ_STATUS, I_RX_ACQ, 1'b1, "acquisition in the clock of RX_STOP: RX_ACQ");
+    expect_state(ST_RX_FRAME, "acquisition in the clock of RX_STOP");
+    pulse(EV_RELEASED);
+    wait_clocks(2);
+    expect_state(ST_IDLE, "after the frame");
+    clear_logs();
+    clear_status();
+    wr(A_CMD, C_RX_START);
+    wr_at(A_CMD, C_RX_STOP, a);
+    d = a + 1;
+    pulse_at(EV_ACQUIRED, d);
+    to_clock(d + 4);
+    check(arm_fall_clocks.size() == 1 && arm_fall_clocks[0] == d, "RX_STOP: arm falls in d");
+    late_checks(d, 1, 1'b0, "late acquisition after RX_STOP");
+    expect_state(ST_IDLE, "late acquisition after RX_STOP");
+    bank.listen_timeout = 32'(n);
+    commit_now(bank);
+
+    // Late event with RX_START in its clock: abort and arm together, then a full listen
+    clear_logs();
+    clear_status();
+    wr_at(A_CMD, C_RX_START, a);
+    d = a + n + 1;
+    to_clock(d - 2);
+    fork
+      wr_at(A_CMD, C_RX_START, b);
+      pulse_at(EV_ACQUIRED, d);
+    join
+    check(b == d, "testbench access clock prediction");
+    to_clock(d + 1);
+    check(rx_cmd.arm && rx_cmd.abort && rf_rx_en, "RX_START with a late event: arm and abort in d + 1");
+    to_clock(d + n + 4);
+    check(arm_fall_clocks.size() == 2 && arm_fall_clocks[1] == d + n + 1, $sformatf(
+          "RX_START with a late event: listening for %0d clocks", n));
+    late_checks(d, 2, 1'b1, "RX_START with a late event");
+    expect_state(ST_IDLE, "RX_START with a late event, after its time-out");
+
+    // A new listen after such a start still acquires
+    clear_logs();
+    clear_status();
+    wr_at(A_CMD, C_RX_START, a);
+    d = a + n + 1;
+    to_clock(d - 2);
+    fork
+      wr_at(A_CMD, C_RX_START, b);
+      pulse_at(EV_ACQUIRED, d);
+    join
+    pulse_at(EV_ACQUIRED, d + 5);
+    to_clock(d + 7);
+    bit_check(A_IRQ_STATUS, I_RX_ACQ, 1'b1, "acquisition in the listen after a late event");
+    expect_state(ST_RX_FRAME, "acquisition in the listen after a late event");
+    pulse(EV_RELEASED);
+    wait_clocks(2);
+
+    // Late event with TX_START in its clock
+    clear_logs();
+    clear_status();
+    tx_packets = 1;
+    wr_at(A_CMD, C_RX_START, a);
+    d = a + n + 1;
+    to_clock(d - 2);
+    fork
+      wr_at(A_CMD, C_TX_START, b);
+      pulse_at(EV_ACQUIRED, d);
+    join
+    check(b == d, "testbench access clock prediction");
+    to_clock(d + 2);
+    check(start_clocks.size() == 1 && start_clocks[0] == d + 1, "TX_START with a late event: start");
+    check(rf_tx_en && !rf_rx_en, "TX_START with a late event: transmitting");
+    late_checks(d, 1, 1'b1, "TX_START with a late event");
+    to_clock(d + tx_frame_clocks + 4);
+    read_txs(r);
+    check(r.valid == 1 && r.result == R_SENT, "TX_START with a late event: SENT record");
+    pop_txs();
+    expect_state(ST_IDLE, "TX_START with a late event, after the frame");
+
+    // Late event with ABORT in its clock, without and with re-arm
+    for (int rearm = 0; rearm < 2; rearm++) begin
+      bank.rx_rearm = 1'(rearm);
+      commit_now(bank);
+      clear_logs();
+      clear_status();
+      wr_at(A_CMD, C_RX_START, a);
+      d = a + n + 1;
+      to_clock(d - 2);
+      fork
+        wr_at(A_CMD, C_ABORT, b);
+        pulse_at(EV_ACQUIRED, d);
+      join
+      check(b == d, "testbench access clock prediction");
+      to_clock(d + 3);
+      if (rearm) check(arm_rise_clocks.size() == 2 && arm_rise_clocks[1] == d + 2,
+                       "ABORT with a late event: re-armed in d + 2");
+      late_checks(d, 1 + rearm, 1'b1, "ABORT with a late event");
+      bit_check(A_IRQ_STATUS, I_ABORT, 1'b1, "ABORT with a late event: ABORT");
+      expect_state(rearm ? ST_LISTEN : ST_IDLE, "ABORT with a late event");
+      if (rearm) wr(A_CMD, C_RX_STOP);
+    end
+    bank.rx_rearm = 1'b0;
+    commit_now(bank);
+
+    // Late event in the clock of a timed commit's application: the commit goes
+    other = bank;
+    other.ant_sel = !bank.ant_sel;
+    other.sts_seg = 2'd1;
+    write_shadow(other);
+    clear_logs();
+    clear_status();
+    wr_at(A_CMD, C_RX_START, a);
+    d = a + n + 1;
+    set_commit_time(time_of(d - 1));
+    wr_at(A_CMD, C_COMMIT_AT, b);
+    check(b < d - 1, "testbench: commit request before its time");
+    pulse_at(EV_ACQUIRED, d);
+    to_clock(d + 4);
+    check(cfg_change_clocks.size() == 1 && cfg_change_clocks[0] == d + 1, $sformatf(
+          "commit with a late event: o_cfg change in %0d, expected %0d",
+          cfg_change_clocks.size() ? cfg_change_clocks[0] : -1,
+          d + 1
+          ));
+    check(ant_sel == other.ant_sel, "commit with a late event: new port on o_ant_sel");
+    late_checks(d, 1, 1'b1, "commit with a late event");
+    bit_check(A_IRQ_STATUS, I_COMMIT, 1'b1, "commit with a late event: COMMIT");
+    check(u_dut.rx_seg_r == 2'd0, "commit with a late event: frame latch unchanged");
+    bank_model = other;
+    clear_status();
+  endtask
+
+  // ===========================================================================
+  // Test: RX_STOP against the end of a receive frame
+  // ===========================================================================
+  typedef enum int {
+    STOP_THEN_SFD_TIMEOUT,
+    STOP_THEN_RELEASED,
+    STOP_THEN_HDR_ERR,
+    STOP_WITH_SFD_TIMEOUT,
+    STOP_WITH_ACQUISITION,
+    STOP_THEN_RELEASED_AND_ACQUIRED
+  } stop_case_e;
+
+  // Ends in IDLE from the clock after the frame's end, never armed again
+  task automatic stop_case(input stop_case_e kind, input bit continuous);
+    string what;
+    int    a;
+    int    e;
+    what = $sformatf("%s, %s mode", kind.name(), continuous ? "continuous" : "single");
+    clear_logs();
+    clear_status();
+    wr(A_CMD, C_RX_START);
+    if (kind == STOP_WITH_ACQUISITION) begin
+      fork
+        wr_at(A_CMD, C_RX_STOP, a);
+        pulse_at(EV_ACQUIRED, cyc + 2);
+      join
+    end else begin
+      pulse(EV_ACQUIRED);
+      if (kind != STOP_WITH_SFD_TIMEOUT) wr_at(A_CMD, C_RX_STOP, a);
+    end
+    if (kind != STOP_WITH_SFD_TIMEOUT) expect_state(ST_RX_FRAME, {what, ": frame finishes"});
+    case (kind)
+      STOP_WITH_SFD_TIMEOUT: begin
+        fork
+          wr_at(A_CMD, C_RX_STOP, a);
+          pulse_at(EV_SFD_TIMEOUT, cyc + 2);
+        join
+        e = a;
+      end
+      STOP_THEN_RELEASED: begin
+        e = cyc + 1;
+        pulse_at(EV_RELEASED, e);
+      end
+      STOP_THEN_HDR_ERR: begin
+        e = cyc + 1;
+        pulse_at(EV_HDR_ERR, e);
+      end
+      STOP_THEN_RELEASED_AND_ACQUIRED: begin
+        e = cyc + 1;
+        fork
+          pulse_at(EV_RELEASED, e);
+          pulse_at(EV_ACQUIRED, e);
+        join
+      end
+      default: begin
+        e = cyc + 1;
+        pulse_at(EV_SFD_TIMEOUT, e);
+      end
+    endcase
+    to_clock(e + 1);
+    check(int'(u_dut.state) == ST_IDLE && !rf_rx_en && !rx_cmd.arm, $sformatf(
+          "%s: state %0d, o_rf_rx_en %0b and arm %0b in the clock after the frame's end",
+          what, u_dut.state, rf_rx_en, rx_cmd.arm));
+    wait_clocks(40);
+    check(arm_rise_clocks.size() == 1, $sformatf(
+          "%s: %0d arm rises, expected 1", what, arm_rise_clocks.size()));
+    if (kind == STOP_THEN_RELEASED_AND_ACQUIRED) begin
+      check(rx_abort_clocks.size() == 1 && rx_abort_clocks[0] == e + 1,
+            {what, ": acquisition after the stop aborted"});
+    end else begin
+      check(rx_abort_clocks.size() == 0, {what, ": no abort"});
+    end
+    expect_state(ST_IDLE, what);
+  endtask
+
+  task automatic test_rx_stop();
+    tb_bank_t bank;
+    int       a;
+    int       e;
+
+    $display("test_rx_stop");
+    bank = reset_bank();
+    for (int mode = 0; mode < 2; mode++) begin
+      bank.rx_continuous = 1'(mode);
+      bank.rx_rearm = 1'b0;
+      commit_now(bank);
+      for (int k = 0; k <= int'(STOP_THEN_RELEASED_AND_ACQUIRED); k++)
+        stop_case(stop_case_e'(k), 1'(mode));
+
+      // A new listen forgets the stop: a false alarm listens again
+      clear_logs();
+      wr(A_CMD, C_RX_START);
+      pulse(EV_ACQUIRED);
+      e = cyc + 1;
+      pulse_at(EV_SFD_TIMEOUT, e);
+      to_clock(e + 1);
+      check(int'(u_dut.state) == ST_LISTEN && rx_cmd.arm && rf_rx_en, $sformatf(
+            "mode %0d: a false alarm after a stopped frame listens again", mode));
+      wr(A_CMD, C_RX_STOP);
+
+      // So does the listen after an ABORT with re-arm
+      bank.rx_rearm = 1'b1;
+      commit_now(bank);
+      clear_logs();
+      wr(A_CMD, C_RX_START);
+      pulse(EV_ACQUIRED);
+      wr(A_CMD, C_RX_STOP);
+      wr_at(A_CMD, C_ABORT, a);
+      to_clock(a + 3);
+      check(int'(u_dut.state) == ST_LISTEN, $sformatf("mode %0d: re-armed after the abort", mode));
+      pulse(EV_ACQUIRED);
+      e = cyc + 1;
+      pulse_at(EV_SFD_TIMEOUT, e);
+      to_clock(e + 1);
+      check(int'(u_dut.state) == ST_LISTEN && rx_cmd.arm, $sformatf(
+            "mode %0d: a false alarm after the re-arm listens again", mode));
+      wr(A_CMD, C_RX_STOP);
+    end
+    bank.rx_continuous = 1'b0;
+    bank.rx_rearm = 1'b0;
+    commit_now(bank);
+    clear_status();
+  endtask
+
+  // ===========================================================================
   // Test: commands that meet in one write or one clock
   // ===========================================================================
   task automatic test_corner();
@@ -1899,7 +2239,7 @@ module tb_host;
       ev_rx_advance = sts_res.valid && !sts_res.fail && !rx_cmd.abort;
       ev_rx_seg = m_rx_seg;
       if (ev_rx_advance) rnd_rx_advances++;
-      if (acq_evt.acquired) m_rx_seg = int'(cfg.sts_seg);
+      if (acq_evt.acquired && rx_cmd.arm) m_rx_seg = int'(cfg.sts_seg);
     end
   end
 
@@ -1937,7 +2277,8 @@ module tb_host;
                           << 6) % TIME_MOD;
         end
       end
-      rnd_forbid = rnd_tx_busy || rnd_rx_frame || acq_evt.acquired || tx_cmd.start || bus_tx;
+      rnd_forbid = rnd_tx_busy || rnd_rx_frame || (acq_evt.acquired && rx_cmd.arm) || tx_cmd.start
+        || bus_tx;
       if (rnd_tx_busy) begin
         if (bus_abort) begin
           if (tx_stat.done) rnd_end_tx(R_SENT);
@@ -3641,6 +3982,14 @@ module tb_host;
     if (test_name == "rx" || test_name == "all") begin
       reset_dut();
       test_rx();
+    end
+    if (test_name == "late" || test_name == "all") begin
+      reset_dut();
+      test_late();
+    end
+    if (test_name == "rx_stop" || test_name == "all") begin
+      reset_dut();
+      test_rx_stop();
     end
     if (test_name == "reset" || test_name == "all") begin
       reset_dut();
