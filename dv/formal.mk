@@ -6,13 +6,15 @@ FORMAL_BUILD   ?= $(BUILD)/formal
 FORMAL_PROOFS  ?= $(filter-out mutants,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby)))))
 FORMAL_KNOWN   := dv/formal/known_issues.txt
 SBY            ?= sby
+YOSYS          ?= yosys
 PYTHON         ?= python3
+FORMAL_CHECKS  := rf_pins
 FORMAL_RTL     := $(wildcard rtl/common/*.sv rtl/tx/*.sv rtl/rx/*.sv rtl/host/*.sv rtl/sts/*.sv rtl/aoa/*.sv)
 
 .PHONY: formal formal-rtl formal-sva
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sva
-	@fail=0; for p in $(FORMAL_PROOFS); do \
+formal: $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_CHECKS)) formal-sva
+	@fail=0; for p in $(FORMAL_PROOFS) $(FORMAL_CHECKS); do \
 	  status=$$(cat $(FORMAL_BUILD)/$$p.status 2>/dev/null || echo MISSING); \
 	  known=$$(grep -s "^$$p " $(FORMAL_KNOWN) | head -n 1); \
 	  if [ "$$status" = PASS ]; then \
@@ -38,6 +40,20 @@ formal-sva:
 	  --lists dv/formal/sva/tests.yaml > $(FORMAL_BUILD)/sva.log 2>&1 \
 	  && echo PASS > $(FORMAL_BUILD)/sva.status || echo FAIL > $(FORMAL_BUILD)/sva.status
 	@tail -n 1 $(FORMAL_BUILD)/sva.log
+
+# ------------------------------------------------------------------------------
+# Structural checks of the elaborated top level
+# ------------------------------------------------------------------------------
+# Each script ends in select assertions, so any miss, parse error or missing
+# tool leaves FAIL.
+$(addprefix formal-,$(FORMAL_CHECKS)): formal-%: FORCE
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/$*.status
+	@echo "formal $*"
+	@$(YOSYS) -q -l $(FORMAL_BUILD)/$*.log dv/formal/$*/$*.ys > /dev/null 2>&1 \
+	  && echo PASS > $(FORMAL_BUILD)/$*.status || echo FAIL > $(FORMAL_BUILD)/$*.status
+	@echo "formal $*: $$(cat $(FORMAL_BUILD)/$*.status)"
+	@grep -E 'ERROR|Assertion failed' $(FORMAL_BUILD)/$*.log | head -n 5 || true
 
 # ------------------------------------------------------------------------------
 # RTL without its concurrent assertions

@@ -23,7 +23,8 @@ module mub_aoa
     output mub_sts_res_s o_res,
     output mub_aoa_res_s o_aoa,
     output mub_aoa_cal_s o_cal,
-    output logic         o_ant_swap
+    output logic         o_ant_swap,
+    output logic         o_ant_swap_nxt
 );
 
   // Clocks from i_sts_res.valid to o_res.valid in an AoA frame
@@ -79,6 +80,7 @@ module mub_aoa
   // Antenna swap
   // ===========================================================================
   logic               swap_r;
+  logic               swap_nxt;
   logic [SWAPS_W-1:0] swaps_left_r;
   logic [ SIDX_W-1:0] swap_idx_r;
   logic [ SIDX_W-1:0] swap_step_r;
@@ -89,14 +91,24 @@ module mub_aoa
   assign swap_ahead = swap_idx_r - i_smp.idx;
   assign swap_hit   = i_smp.valid && (swaps_left_r != '0) && (swap_ahead < SIDX_W'(LANES));
 
+  // The host loads the antenna pin flop from the next swap value
+  always_comb begin
+    swap_nxt = swap_r;
+    if (clear) swap_nxt = 1'b0;
+    else if (!sfd_start && swap_hit) swap_nxt = !swap_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) swap_r <= 1'b0;
+    else swap_r <= swap_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      swap_r       <= 1'b0;
       swaps_left_r <= '0;
       swap_idx_r   <= '0;
       swap_step_r  <= '0;
     end else if (clear) begin
-      swap_r       <= 1'b0;
       swaps_left_r <= '0;
     end else if (sfd_start) begin
       if (seg_r == SEG_TWO) begin
@@ -109,13 +121,13 @@ module mub_aoa
         swap_step_r  <= SIDX_W'(SWAP_STEP_SEG4);
       end
     end else if (swap_hit) begin
-      swap_r       <= !swap_r;
       swaps_left_r <= swaps_left_r - SWAPS_W'(1);
       swap_idx_r   <= swap_idx_r + swap_step_r;
     end
   end
 
-  assign o_ant_swap = swap_r;
+  assign o_ant_swap     = swap_r;
+  assign o_ant_swap_nxt = swap_nxt;
 
   // ===========================================================================
   // Phase and angle

@@ -49,6 +49,7 @@ module mub_host
     output mub_aoa_ctrl_s o_aoa_ctrl,
     input  mub_aoa_cal_s  i_aoa_cal,
     input  logic          i_ant_swap,
+    input  logic          i_ant_swap_nxt,
     input  mub_aoa_res_s  i_rx_aoa,
 
     // Channel estimate readout
@@ -98,6 +99,9 @@ module mub_host
   logic                         tx_accept;
   logic                         acquired;
   mub_acq_evt_s                 acq_evt;
+  logic                         rx_frame_nxt;
+  logic                         ant_sel_nxt;
+  logic                         ant_sel_r;
   logic                         rf_tx_en;
   logic                         rf_rx_en;
   logic                         rx_timeout;
@@ -182,7 +186,8 @@ module mub_host
       .o_sts_ready  (sts_ready),
       .o_pending    (pending),
       .o_timed      (timed),
-      .o_apply      (apply)
+      .o_apply      (apply),
+      .o_ant_sel_nxt(ant_sel_nxt)
   );
 
   assign o_cfg    = cfg;
@@ -234,6 +239,7 @@ module mub_host
       .o_tx_accept   (tx_accept),
       .o_acquired    (acquired),
       .o_state       (state),
+      .o_rx_frame_nxt(rx_frame_nxt),
       .o_rf_tx_en    (rf_tx_en),
       .o_rf_rx_en    (rf_rx_en),
       .o_txs_push    (txs_push),
@@ -298,8 +304,14 @@ module mub_host
   // RF control
   // ===========================================================================
   // The AoA port swap applies only inside a receive frame, so a TX start
-  // that aborts one sends on the frame's own port
-  assign o_ant_sel  = cfg.ant_sel ^ (i_ant_swap && (state == SEQ_RX_FRAME));
+  // that aborts one sends on the frame's own port. The pin is a flop loaded
+  // from the next bank port, swap and state, like the two enables.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ant_sel_r <= 1'b0;
+    else ant_sel_r <= ant_sel_nxt ^ (i_ant_swap_nxt && rx_frame_nxt);
+  end
+
+  assign o_ant_sel  = ant_sel_r;
   assign o_rf_tx_en = rf_tx_en;
   assign o_rf_rx_en = rf_rx_en;
 
@@ -325,5 +337,15 @@ module mub_host
   // A check result never meets the start of the next frame
   a_sts_result_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sts_res.valid |-> !acquired);
+
+  // RF pins against the decodes they replace
+  a_rf_tx_en_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rf_tx_en == (state == SEQ_TX_SEND));
+  a_rf_rx_en_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rf_rx_en == ((state == SEQ_LISTEN) || (state == SEQ_RX_FRAME) || (state == SEQ_REARM)));
+  a_ant_sel_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ant_sel == (cfg.ant_sel ^ (i_ant_swap && (state == SEQ_RX_FRAME))));
 
 endmodule

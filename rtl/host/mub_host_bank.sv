@@ -33,7 +33,8 @@ module mub_host_bank
     output logic         o_sts_ready,
     output logic         o_pending,
     output logic         o_timed,
-    output logic         o_apply
+    output logic         o_apply,
+    output logic         o_ant_sel_nxt
 );
 
   // ===========================================================================
@@ -185,6 +186,9 @@ module mub_host_bank
   assign o_pending = pending_valid_r;
   assign o_timed   = timed_r;
   assign o_apply   = apply;
+
+  // Port of the active bank from the next clock, for the antenna pin flop
+  assign o_ant_sel_nxt = apply ? pending_r.ant_sel : active_r.ant_sel;
 
   // ===========================================================================
   // Assertions

@@ -32,6 +32,7 @@ module mub_host_seq
     output logic           o_tx_accept,
     output logic           o_acquired,
     output mub_seq_state_e o_state,
+    output logic           o_rx_frame_nxt,
     output logic           o_rf_tx_en,
     output logic           o_rf_rx_en,
 
@@ -112,6 +113,8 @@ module mub_host_seq
   logic                        rx_abort_nxt;
   logic                        restart_r;
   logic                        restart_nxt;
+  logic                        rf_tx_en_r;
+  logic                        rf_rx_en_r;
 
   // ===========================================================================
   // Delayed start arithmetic
@@ -439,6 +442,23 @@ module mub_host_seq
   assign restart_nxt = i_apply && (state_r == SEQ_LISTEN) && (state_nxt == SEQ_LISTEN);
 
   // ===========================================================================
+  // RF enables
+  // ===========================================================================
+  // Each enable is a flop of its own, loaded from the next state. The power
+  // amplifier and the T/R switch act on the level, and a decode of state_r
+  // could pass through a third state while its bits change.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rf_tx_en_r <= 1'b0;
+      rf_rx_en_r <= 1'b0;
+    end else begin
+      rf_tx_en_r <= (state_nxt == SEQ_TX_SEND);
+      rf_rx_en_r <= (state_nxt == SEQ_LISTEN) || (state_nxt == SEQ_RX_FRAME)
+        || (state_nxt == SEQ_REARM);
+    end
+  end
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
   assign o_tx_cmd = tx_cmd_r;
@@ -450,8 +470,9 @@ module mub_host_seq
     || (state_r == SEQ_RX_FRAME);
   assign o_tx_accept = tx_accept;
   assign o_acquired = acquired;
-  assign o_rf_tx_en = (state_r == SEQ_TX_SEND);
-  assign o_rf_rx_en = rx_active;
+  assign o_rx_frame_nxt = (state_nxt == SEQ_RX_FRAME);
+  assign o_rf_tx_en = rf_tx_en_r;
+  assign o_rf_rx_en = rf_rx_en_r;
   assign o_abort = i_cmd.abort_all;
 
   // TX status record

@@ -83,6 +83,7 @@ module mub_top
   mub_aoa_res_s               aoa_res;
   mub_aoa_res_s               rx_aoa;
   logic                       ant_swap;
+  logic                       ant_swap_nxt;
 
   // ===========================================================================
   // Host
@@ -118,6 +119,7 @@ module mub_top
       .o_aoa_ctrl(aoa_ctrl),
       .i_aoa_cal (aoa_cal),
       .i_ant_swap(ant_swap),
+      .i_ant_swap_nxt(ant_swap_nxt),
       .i_rx_aoa  (rx_aoa),
       .o_cir_req (cir_req),
       .i_cir_rsp (cir_rsp),
@@ -232,7 +234,8 @@ module mub_top
       .o_res     (sts_res),
       .o_aoa     (aoa_res),
       .o_cal     (aoa_cal),
-      .o_ant_swap(ant_swap)
+      .o_ant_swap(ant_swap),
+      .o_ant_swap_nxt(ant_swap_nxt)
   );
 
   mub_rake u_rake (

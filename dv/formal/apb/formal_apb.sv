@@ -21,6 +21,7 @@ module formal_apb
     input mub_ts_s             ts,
     input mub_aoa_cal_s        aoa_cal,
     input logic                ant_swap,
+    input logic                ant_swap_nxt,
     input mub_aoa_res_s        rx_aoa,
     input mub_cir_rsp_s        cir_rsp
 );
@@ -79,6 +80,7 @@ module formal_apb
       .i_ts      (ts),
       .i_aoa_cal (aoa_cal),
       .i_ant_swap(ant_swap),
+      .i_ant_swap_nxt(ant_swap_nxt),
       .i_rx_aoa  (rx_aoa),
       .o_cir_req (cir_req),
       .i_cir_rsp (cir_rsp),

@@ -49,12 +49,16 @@ module tb_host;
   mub_aoa_ctrl_s             aoa_ctrl;
   mub_aoa_cal_s              aoa_cal = '0;
   logic                      ant_swap = 1'b0;
+  logic                      ant_swap_nxt = 1'b0;
   mub_aoa_res_s              rx_aoa = '0;
   logic                      ant_sel;
   logic                      rf_tx_en;
   logic                      rf_rx_en;
 
   always #1.5 clk = ~clk;
+
+  // Swap request as the AoA unit gives it, the next value beside its flop
+  always @(posedge clk) ant_swap <= rst_n && ant_swap_nxt;
 
   mub_host u_dut (
       .i_clk     (clk),
@@ -87,6 +91,7 @@ module tb_host;
       .o_aoa_ctrl(aoa_ctrl),
       .i_aoa_cal (aoa_cal),
       .i_ant_swap(ant_swap),
+      .i_ant_swap_nxt(ant_swap_nxt),
       .i_rx_aoa  (rx_aoa),
       .o_cir_req (cir_req),
       .i_cir_rsp (cir_rsp),
@@ -3645,6 +3650,14 @@ module tb_host;
     end
   endtask
 
+  // The swap request takes its value from the next clock, as a flop does
+  task automatic set_swap(input logic value);
+    @(negedge clk);
+    ant_swap_nxt = value;
+    @(negedge clk);
+    #0.1;
+  endtask
+
   task automatic test_aoa();
     tb_bank_t         bank;
     mub_aoa_res_s     fields;
@@ -3888,20 +3901,16 @@ module tb_host;
       bank = reset_bank();
       bank.ant_sel = port[0];
       commit_now(bank);
-      @(negedge clk);
-      ant_swap = 1'b1;
-      #0.1;
+      set_swap(1'b1);
       check(ant_sel == port[0], "swap request while idle");
       wr_at(A_CMD, C_RX_START, a);
       check(ant_sel == port[0], "swap request while listening");
       b = cyc + 1;
       pulse_at(EV_ACQUIRED, b);
       check(cyc == b + 1 && ant_sel == !port[0], "swap in the first clock of the receive frame");
-      ant_swap = 1'b0;
-      #0.1;
+      set_swap(1'b0);
       check(ant_sel == port[0], "frame port without the swap request");
-      ant_swap = 1'b1;
-      #0.1;
+      set_swap(1'b1);
       check(ant_sel == !port[0], "swap request in the receive frame");
 
       // A TX start that aborts the frame sends on the frame's port
@@ -3928,7 +3937,7 @@ module tb_host;
             start_clocks.size(), start_clocks.size() ? start_clocks[0] : -1, a));
       check(rx_abort_clocks.size() == 1 && rx_abort_clocks[0] == a + 1,
             "receive frame aborted by the TX start");
-      ant_swap = 1'b0;
+      ant_swap_nxt = 1'b0;
       to_clock(a + tx_frame_clocks + 4);
       pop_txs();
       expect_state(ST_IDLE, "after the TX start");
