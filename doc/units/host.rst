@@ -170,14 +170,79 @@ STS packet (i_rx_sts.valid)      RX_AOA, RX_AOA_INFO and the two RX_STS bits loa
 
 STATUS.AOA_CAL_BUSY shows i_aoa_cal.busy as it is. o_ant_sel is the
 ANT_SEL of the active bank, inverted while i_ant_swap is set and the
-sequencer is in RX_FRAME. It is formed from those flops without a further
-register, so a TX start or an ABORT in access clock a puts it back on the
-bank's port from clock a + 1, the clock of tx_cmd.start. The assertion
-a_tx_on_own_port checks that o_ant_sel is the bank's port whenever
-o_rf_tx_en is high, a_load_only_with_done that the AoA unit gives LOAD only
-with a completion, and a_load_wins that a LOAD sets the phase.
+sequencer is in RX_FRAME. It is a flop loaded from the next values of the
+three (section 6), so a TX start or an ABORT in access clock a puts it back
+on the bank's port from clock a + 1, the clock of tx_cmd.start. The
+assertion a_tx_on_own_port checks that o_ant_sel is the bank's port
+whenever o_rf_tx_en is high, a_load_only_with_done that the AoA unit gives
+LOAD only with a completion, and a_load_wins that a LOAD sets the phase.
 
-6 Tests
+6 Receive sequencing and RF pins
+================================
+
+The sequencer follows the interface specification, section 5.5. The
+acquisition unit decides an acquisition on the rx_cmd.arm of the clock
+before its event, so acq_evt.acquired can arrive in the first clock after
+listening ended by the time-out, by RX_STOP or by a TX command. The host
+therefore counts an acquisition only in a clock in which rx_cmd.arm is
+high. mub_host_seq forms this qualified event (o_acquired), and the state,
+the commit block of the bank, IRQ_STATUS.RX_ACQ and the STS latch of the
+receive frame all take it. An event in a clock with rx_cmd.arm low starts
+no frame. It pulses rx_cmd.abort in the next clock and changes nothing
+else. The outcomes when that clock also holds another command or a commit
+application are given in the following table, with d the clock of the
+event.
+
+=============================  ==================================================
+Also in clock d                Outcome
+=============================  ==================================================
+nothing                        rx_cmd.abort in d + 1, no RX_ACQ, state unchanged
+RX_START accepted              rx_cmd.abort and rx_cmd.arm both high in d + 1,
+                               and the new listen lasts LISTEN_TIMEOUT clocks
+TX_START accepted              tx_cmd.start and rx_cmd.abort in d + 1
+ABORT                          one rx_cmd.abort in d + 1, IRQ_STATUS.ABORT, and
+                               with RX_REARM the arm rises in d + 2
+commit application             the bank is applied in d, seen on o_cfg from d + 1
+=============================  ==================================================
+
+An acquisition in a clock with rx_cmd.arm high wins as before, also in the
+last clock of LISTEN_TIMEOUT and in the access clock of RX_STOP.
+
+RX_STOP accepted in LISTEN or RX_FRAME sets a stop flag that holds while
+the receive frame lasts, and that frame's end (acq_evt.released,
+acq_evt.sfd_timeout or rx_evt.hdr_err) returns the sequencer to IDLE in
+the next clock, in single and continuous mode. The flag is cleared in
+every clock whose next state is not RX_FRAME, so each new listen starts
+without it. An RX_STOP in LISTEN that meets an acquisition therefore lets
+that frame run and ends in IDLE after it.
+
+o_rf_tx_en, o_rf_rx_en and o_ant_sel are each driven by one flop with a
+synchronous reset to zero, with no logic between the flop and the port of
+mub_host or mub_top. The flops are loaded from next-state values, so each
+pin has the level that its former decode had in the same clock. The
+sources are given in the following table.
+
+==========  ==========================================================
+Pin         Loaded from
+==========  ==========================================================
+o_rf_tx_en  next state TX_SEND
+o_rf_rx_en  next state LISTEN, RX_FRAME or REARM
+o_ant_sel   next ANT_SEL of the active bank (o_ant_sel_nxt of
+            mub_host_bank), inverted when the next value of the AoA
+            swap (i_ant_swap_nxt) is set and the next state is RX_FRAME
+==========  ==========================================================
+
+The assertions a_rf_tx_en_decode, a_rf_rx_en_decode and a_ant_sel_decode
+compare each pin in every clock with the former decode of the state, the
+active bank and i_ant_swap. a_late_acquisition_aborted checks the abort
+of a late event and a_stopped_frame_idle the return to IDLE of a stopped
+frame. The proof host_commit shows that a late event is aborted in the
+next clock and leaves an idle sequencer idle. The structural check
+rf_pins of ``make formal`` (dv/formal/rf_pins/rf_pins.ys) elaborates
+mub_top flat and fails unless each of the three port nets has exactly
+one driver, the Q output of a flop.
+
+7 Tests
 =======
 
 The testbench (dv/unit/host) drives the APB4 port and models the transmit
@@ -197,6 +262,15 @@ host_commit    boundary, timed and replacing commits, acquisition in the
                commit clock, abort against commits
 host_rx        listen time-out, single and continuous modes, turnaround, TX
                start against the receiver, re-arm
+host_late      acquisition in the last listening clock and in the access clock
+               of RX_STOP, and one clock after the time-out or RX_STOP, alone
+               and with RX_START, TX_START, ABORT with and without re-arm and a
+               commit application in its clock
+host_rx_stop   RX_STOP in a receive frame that ends at acq_evt.sfd_timeout,
+               acq_evt.released, rx_evt.hdr_err, the time-out in the clock of
+               RX_STOP, an acquisition in that clock, and release with a late
+               acquisition, in single and continuous mode, and the listen that
+               follows a stopped frame or a re-arm
 host_reset     reset in traffic and accesses in the first clock after reset,
                from a random initial state
 host_corner    commands that meet in one write or one clock, a TX command
