@@ -568,7 +568,10 @@ An acquisition whose acq_evt.acquired comes in a clock in which
 rx_cmd.arm is low (the clock after LISTEN ended by its time-out or by
 RX_STOP, or after a TX start) starts no frame. rx_cmd.abort pulses in the
 next clock, and no RX_ACQ, RX_SFD, RX_DONE, counter change or packet
-follows.
+follows. The event changes no sequencer state and holds no commit, also
+when RX_START, TX_START, ABORT or the application of a commit falls in its
+clock. After RX_START in that clock, rx_cmd.arm and rx_cmd.abort are both
+high in the next clock, and the search restarts.
 
 A preamble is confirmed on the pair after the one on which it is detected,
 and the channel estimate (5.10) starts four pairs after the confirming
@@ -742,8 +745,9 @@ which holds the preamble's own mean (about 1/1,000 of the plateau).
 CIR_INFO.VALID is set when the estimate of a frame with at least one
 folded two-pair group has been read out to the first-path unit and the rake,
 which is before the frame's timestamp is reported. It is cleared by reset
-and in the first clock of the next receive frame, when STATUS.STATE shows
-RX_FRAME. PEAK_BIN and PAIRS describe the same estimate and change only
+and in the clock after every acq_evt.acquired, which is the first clock
+of the next receive frame (STATUS.STATE shows RX_FRAME) unless the
+acquisition does not count (5.5). PEAK_BIN and PAIRS describe the same estimate and change only
 when VALID is set. PAIRS counts the pairs of the folded groups, an even
 number from 2 to N_cir. An estimate stopped by the SFD before its first
 group was folded is empty and leaves VALID clear, because a group is
