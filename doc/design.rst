@@ -278,7 +278,9 @@ The back end carries the AoA fields with the STS packet fields and gives
 them to the host with rx_evt.frame_done, so the host loads RX_AOA and
 RX_AOA_INFO together with RX_STS. The host drives o_ant_sel as the active
 bank's port, inverted while the antenna swap is set and the sequencer is
-in RX_FRAME.
+in RX_FRAME. The pin comes from one flop, which the host loads from the
+next values of the bank's port, the sequencer state and mub_aoa's swap
+(o_ant_swap_nxt).
 
 4 Memories
 ==========

@@ -54,7 +54,10 @@ the proved properties bound in as concurrent SVA (section 5). It fails when
 a proof ends in anything but PASS (a failed assertion, an induction that
 does not close, a time-out or a tool error) unless the proof is listed in
 dv/formal/known_issues.txt and fails on exactly the properties listed there.
-It also fails when a listed proof passes and when any SVA rerun fails. The
+It also fails when a listed proof passes and when any SVA rerun fails.
+The structural check rf_pins (dv/formal/rf_pins) runs with the proofs. It
+elaborates mub_top flat and fails unless each of o_rf_tx_en, o_rf_rx_en
+and o_ant_sel has exactly one driver, the output of a flop. The
 time-out is 600 s for tx_fifo, tx_fifo_space, rx_buf, rx_abort and
 sts_gen, 400 s for each part of rx_buf_space and 300 s for the others. The
 parts of a split proof run three at a time (FORMAL_TASK_JOBS), and the proof passes
@@ -319,7 +322,8 @@ Replacement      The applied bank is the last one requested before the
                  bank.
 Frame boundary   An application happens only with a request pending, never
                  while a frame is in progress, and never in the clock of an
-                 acquisition, an accepted TX command or a TX start.
+                 acquisition while armed, an accepted TX command or a TX
+                 start.
 Timed commit     A timed commit applies only after its time has been
                  reached.
 Promptness       A pending bank whose time has come applies in the first
@@ -330,6 +334,9 @@ One generation   While a TX frame waits or is sent, its recorded generation
 Abort            An abort leaves the sequencer idle or re-arming in the
                  next clock, with the receive abort pulsed and no TX start.
                  A re-arm with no command is listening in the next clock.
+Late event       An acquisition while rx_cmd.arm is low pulses the receive
+                 abort in the next clock, and leaves an idle sequencer with
+                 no command idle.
 ===============  ==========================================================
 
 3.8 APB4 port
