@@ -295,30 +295,53 @@ The accumulator holds the path's offset from the fingers' grid as it will
 be 768 samples after the tracked path's current sample, which is one and
 a half blocks. It starts at the remainder of section 3.1 in the clock in
 which the tracked path's first header chip passes, and adds three times
-the rate each clock. When it passes plus or minus half a sample, a slip is
-scheduled for the tracked path's block after next (a skip upward, as paths
-move later with positive drift, design description section 3.5, and a
-repeat downward). The slip then lands at a block start between 512 and
-1,024 samples after the crossing, so within a quarter block of the time at
-which the path is half a sample off its taps. The accumulator drops by one
-sample when the tracked path enters the block before the slipped one.
+the rate each clock. At the start of block k of the tracked path it
+therefore holds the offset d at the middle of block k + 1, and the slip
+for block k + 1 is decided there, from the accumulator of the clock
+before. A skip is taken when the accumulator is at half a sample or more
+and the rate is zero or positive, and a repeat when it is below minus half
+a sample and the rate is zero or negative (a skip upward, as paths move
+later with positive drift, design description section 3.5). The
+accumulator drops or rises by one sample in the same clock. With a steady
+rate, block k + 1 is then the first block whose middle lies past half a
+sample, and the slip lands within a quarter block of the time at which the
+path is half a sample off its taps.
 
-At the start of block k the accumulator holds the offset d at the middle
-of block k + 1. That value, after any slip applied there, is rounded to
-2^-8 sample, held within one sample, and written into a table of four
-blocks indexed by the two-bit block number, which the weights of section
-4.1 read. Blocks 0 and 1 take the starting value, less 512 times the rate
-for block 0.
+A slip is never taken against the rate. It would leave the accumulator
+near the opposite half sample and moving toward it, so the reverse slip
+would follow within a block or two. An accumulator past half a sample
+while the rate points back inside is instead left to return by itself, as
+happens at the start of a frame, where the remainder lies between -0.508
+and 0.492 sample. A slip therefore leaves the accumulator within half a
+sample (assertion a_slip_inside), and a slip in the opposite direction can
+follow only after the rate has turned. The accumulator stays within one sample
+(assertion a_offset_within_one). Slips in the same direction lie about
+1 / (512 ``|r|``) blocks apart for a rate r, 49 blocks at 40 ppm.
 
-The slip goes to the fingers as a direction and a two-bit block number.
-Each finger keeps it and applies it at the start of that block of its own
-path. Fingers lie from 256 samples ahead of the tracked path to 767 behind
-it, so the block after next is still ahead of every finger and at most
-three block starts away, and two bits name it. A finger that has not yet
-started keeps the slip as well. The next slip can come only after the
-previous one has reached the tracked path, and slips are more than three
-blocks apart below about 600 ppm, so one slip at a time is kept
-(assertions a_slip_applied and a_one_pending).
+At the start of block k the value of the accumulator, after any slip
+taken there, is rounded to 2^-8 sample, held within one sample, and
+written into a table of four blocks indexed by the two-bit block number,
+which the weights of section 4.1 read for block k + 1. Blocks 0 and 1
+take the starting value, less 512 times the rate for block 0, so the
+first slip can come at block 2.
+
+The slip goes to the fingers as a direction and a two-bit block number in
+the clock after the decision. Each finger queues it and applies it at the
+start of that block of its own path. Fingers lie from 256 samples ahead of
+the tracked path to 767 behind it. When the tracked path starts block k,
+the finger 256 samples ahead is 256 samples into its block k and the
+finger 767 samples behind is 257 samples into its block k - 2, so block
+k + 1 is still ahead of every finger and at most three block starts away,
+which two bits name. A finger that has not yet started keeps its slips as
+well. Decisions come at most once a block, at least 170 clocks apart
+(assertion a_slip_spacing). The finger 767 samples behind applies the slip
+for block k + 1 when the tracked path is 255 samples into block k + 2,
+after the decisions at the starts of blocks k + 1 and k + 2, so a finger
+holds up to three slips. Each finger keeps them in a queue of three, in
+order (assertions a_queue_room, a_slip_ahead and a_pending_ahead), and
+counts the slips that the tracked path sends against those it has applied
+and still holds (assertion a_slips_counted). Below about 600 ppm, more
+than one is held only where the rate turns near half a sample.
 
 6.1 Gain at a slip
 ------------------
@@ -326,8 +349,9 @@ blocks apart below about 600 ppm, so one slip at a time is kept
 At a slip every finger steps one sample. After a skip the finger at bin b
 samples the point that the finger at bin b + 1 sampled in the block
 before, moved on by the path's motion over one block, 512 r samples for a
-rate r. The slip rule places it where the middle of a block first passes
-half a sample, so the block before it has d between 1/2 - 512 ``|r|`` and 1/2,
+rate r. With a steady rate the slip rule places it where the middle of a block
+first passes half a sample, so the block before it has d between
+1/2 - 512 ``|r|`` and 1/2,
 and the slipped block d + 512 r - 1. Within a group of adjacent fingers
 the weight of that point is (1 - d) h_(b+1) + d h_b before and
 (d + 512 r) h_b + (1 - d - 512 r) h_(b+1) after, which differ by 512 r
@@ -431,10 +455,10 @@ Estimate centre        8         1/64 sample
 Output symbol, amp     16        combined / 2^13
 =====================  ========  ===========================================
 
-Synthesized alone (make synth-rake), the unit has 109,567 cells, 23,381
-registers and 17,374.8 um2, against 98,577 cells and 15,745.2 um2 before
-the weights were interpolated, and a setup slack of +55.3 ps at the slow
-corner in the synthesis timing, on the combiner's weight multiply.
+Synthesized alone (make synth-rake), the unit has 110,552 cells, 23,532
+registers and 17,458.9 um2, and a setup slack of +107.7 ps at the slow
+corner in the synthesis timing, on the input path from rxhdr.end_idx to
+the frame's block count, and +316.8 ps from register to register.
 
 9 Verification
 ==============

@@ -43,21 +43,32 @@ module mub_rake_finger
   logic        [    CHIP_IW:0] chip_next;
 
   // ---------------------------------------------------------------------------
-  // Pending slip
+  // Pending slips
   // ---------------------------------------------------------------------------
-  // A slip is kept until this finger reaches the start of the block it is
-  // meant for, also while the finger still waits for its first chip. It then
-  // lengthens or shortens the gap before chip 0 of that block.
-  logic signed [          1:0] pending_r;
-  logic        [SLIP_ID_W-1:0] pending_block_r;
-  logic                        due;
-  logic signed [          1:0] slip_a;
-  logic signed [          1:0] slip_b;
-  logic                        applied;
+  // Slips are queued in order until this finger reaches the start of the
+  // block each is meant for, also while the finger still waits for its first
+  // chip, and each then lengthens or shortens the gap before chip 0 of that
+  // block. A finger 767 samples behind the tracked path can hold three (RAKE
+  // description, section 6). Empty entries hold zero.
+  localparam int HELD_W = $clog2(SLIP_QUEUE + 1);
 
-  assign due        = (pending_r != '0) && (pending_block_r == block_r + 1'b1);
-  assign slip_a     = (due && chip_r == '1) ? pending_r : 2'sd0;
-  assign slip_b     = (due && chip_b == '1) ? pending_r : 2'sd0;
+  logic        [SLIP_QUEUE-1:0][          1:0] queue_slip_r;
+  logic        [SLIP_QUEUE-1:0][SLIP_ID_W-1:0] queue_block_r;
+  logic        [    HELD_W-1:0]                held_r;
+  logic signed [          1:0]                 pending;
+  logic                                        push;
+  logic        [    HELD_W-1:0]                tail;
+  logic                                        due;
+  logic signed [          1:0]                 slip_a;
+  logic signed [          1:0]                 slip_b;
+  logic                                        applied;
+
+  assign pending    = queue_slip_r[0];
+  assign push       = (i_slip != '0) && enabled_r;
+  assign tail       = held_r - HELD_W'(applied);
+  assign due        = (pending != '0) && (queue_block_r[0] == block_r + 1'b1);
+  assign slip_a     = (due && chip_r == '1) ? pending : 2'sd0;
+  assign slip_b     = (due && chip_b == '1) ? pending : 2'sd0;
   assign applied    = active && due && ((chip_r == '1) || (second && chip_b == '1));
 
   assign waiting    = enabled_r && (offset_r > OFFSET_W'(signed'(2)));
@@ -94,13 +105,23 @@ module mub_rake_finger
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run || i_load) begin
-      pending_r       <= '0;
-      pending_block_r <= '0;
-    end else if (i_slip != '0 && enabled_r) begin
-      pending_r       <= i_slip;
-      pending_block_r <= i_slip_block;
-    end else if (applied) begin
-      pending_r <= '0;
+      queue_slip_r  <= '0;
+      queue_block_r <= '0;
+      held_r        <= '0;
+    end else begin
+      if (applied) begin
+        for (int q = 0; q < SLIP_QUEUE - 1; q++) begin
+          queue_slip_r[q]  <= queue_slip_r[q+1];
+          queue_block_r[q] <= queue_block_r[q+1];
+        end
+        queue_slip_r[SLIP_QUEUE-1]  <= '0;
+        queue_block_r[SLIP_QUEUE-1] <= '0;
+      end
+      if (push) begin
+        queue_slip_r[tail]  <= i_slip;
+        queue_block_r[tail] <= i_slip_block;
+      end
+      held_r <= tail + HELD_W'(push);
     end
   end
 
@@ -223,9 +244,36 @@ module mub_rake_finger
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_one_pending :
+  a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-    (i_slip != '0) |-> (pending_r == '0));
+    push |-> (held_r < HELD_W'(SLIP_QUEUE)) || applied);
+  // A slip must come before this finger reaches its block, and no more than
+  // three block starts ahead, which the two-bit block number can name
+  a_slip_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    push |-> (i_slip_block != block_r));
+  a_pending_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    (pending != '0) |-> (queue_block_r[0] != block_r));
+`ifndef SYNTHESIS
+  // Every slip that the tracked path takes is applied here or still held
+  logic [7:0] slips_sent_r;
+  logic [7:0] slips_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_load) begin
+      slips_sent_r  <= '0;
+      slips_taken_r <= '0;
+    end else begin
+      if (push) slips_sent_r <= slips_sent_r + 1'b1;
+      if (applied) slips_taken_r <= slips_taken_r + 1'b1;
+    end
+  end
+
+  a_slips_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    (slips_sent_r - slips_taken_r) == 8'(held_r));
+`endif
   a_offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active |-> (offset_r >= 0 && offset_r <= 2));

@@ -108,6 +108,7 @@ package mub_rake_pkg;
   localparam int BLOCK_LEFT_W = 11;
   localparam int SLIP_ID_W = 2;
   localparam int SLIP_BLOCKS = 2 ** SLIP_ID_W;
+  localparam int SLIP_QUEUE = 3;
 
   // Path offset per block for the weights, 2^-8 sample, held within one
   // sample either way

@@ -410,12 +410,12 @@ module mub_rake_track
   // ---------------------------------------------------------------------------
   // The accumulator holds the path's offset from the fingers' grid, in
   // 2^-30 sample, as it will be 768 samples after the tracked path's
-  // current sample. A crossing of half a sample schedules a slip for the
-  // tracked path's block after next, which every finger applies at the start
-  // of its own copy of that block. A slip therefore never splits a block,
-  // and it lands within a quarter block of the crossing. A skip (upward)
-  // follows paths that move later. The loop frequency in cycles per block
-  // over the carrier ratio is the residual drift, with the opposite sign.
+  // current sample, so at the start of block k it gives the offset at the
+  // middle of block k + 1. A slip is decided there for block k + 1, and every
+  // finger applies it at the start of its own copy of that block, so a slip
+  // never splits a block. A skip (upward) follows paths that move later. The
+  // loop frequency in cycles per block over the carrier ratio is the
+  // residual drift, with the opposite sign.
   localparam logic signed [ACC_W-1:0] ACC_HALF = ACC_W'(2 ** (DACC_W - 1));
   localparam logic signed [ACC_W-1:0] ACC_ONE = ACC_W'(2 ** DACC_W);
   localparam logic signed [BLOCK_LEFT_W-1:0] BLOCK_RELOAD = BLOCK_LEFT_W'(BLOCK_SAMPLES - LANES);
@@ -425,14 +425,15 @@ module mub_rake_track
   logic                           ref_started_r;
   logic signed [      RATE_W-1:0] rate_r;
   logic signed [      RATE_W+1:0] step_r;
+  logic                           step_zero_r;
   logic signed [       ACC_W-1:0] drift_r;
   logic signed [       ACC_W-1:0] drift_sum;
   logic signed [BLOCK_LEFT_W-1:0] ref_left_r;
   logic        [   SLIP_ID_W-1:0] ref_block_r;
-  logic signed [             1:0] pending_r;
-  logic        [   SLIP_ID_W-1:0] pending_block_r;
   logic                           boundary;
   logic        [   SLIP_ID_W-1:0] ref_block_now;
+  logic                           slip_up;
+  logic                           slip_down;
   logic                           apply;
   logic signed [       ACC_W-1:0] drift_next;
   delta_t                         delta_next;
@@ -450,9 +451,15 @@ module mub_rake_track
   assign drift_sum     = drift_r + ACC_W'(step_r);
   assign boundary      = ref_started_r && (ref_left_r < BLOCK_LEFT_W'(LANES));
   assign ref_block_now = boundary ? ref_block_r + 1'b1 : ref_block_r;
-  assign apply         = boundary && (pending_r != '0) && (pending_block_r == ref_block_r + 2'd2);
-  assign drift_next    = !apply ? drift_sum : (pending_r > 0) ? drift_sum - ACC_ONE :
-                         drift_sum + ACC_ONE;
+
+  // The decision takes the accumulator of the clock before, a register, and
+  // is held while the rate points back inside. A slip against the rate would
+  // leave the accumulator near the opposite half sample and moving toward
+  // it, so the reverse slip would follow within a block or two.
+  assign slip_up       = (drift_r >= ACC_HALF) && !step_r[RATE_W+1];
+  assign slip_down     = (drift_r < -ACC_HALF) && (step_r[RATE_W+1] || step_zero_r);
+  assign apply         = boundary && (slip_up || slip_down);
+  assign drift_next    = !apply ? drift_sum : slip_up ? drift_sum - ACC_ONE : drift_sum + ACC_ONE;
   assign delta_next    = to_delta(drift_next);
 
   always_ff @(posedge i_clk) begin
@@ -462,17 +469,17 @@ module mub_rake_track
       ref_started_r   <= 1'b0;
       rate_r          <= '0;
       step_r          <= '0;
+      step_zero_r     <= 1'b0;
       drift_r         <= '0;
       ref_left_r      <= '0;
       ref_block_r     <= '0;
-      pending_r       <= '0;
-      pending_block_r <= '0;
       o_slip          <= '0;
       o_slip_block    <= '0;
       o_delta         <= '0;
     end else begin
       rate_r <= i_base_rate - RATE_W'(corr_prod_r >>> RECIP_SHIFT);
       step_r <= (RATE_W + 2)'(rate_r) + ((RATE_W + 2)'(rate_r) <<< 1);
+      step_zero_r <= (rate_r == '0);
       o_slip <= '0;
 
       // Start at the tracked path's first header chip, which opens block 0
@@ -496,7 +503,8 @@ module mub_rake_track
       if (ref_started_r) begin
         if (boundary) begin
           ref_block_r <= ref_block_now;
-          ref_left_r  <= ref_left_r + BLOCK_RELOAD + (apply ? BLOCK_LEFT_W'(pending_r) : '0);
+          ref_left_r  <= ref_left_r + BLOCK_RELOAD +
+                         (!apply ? '0 : slip_up ? BLOCK_LEFT_W'(1) : -BLOCK_LEFT_W'(1));
           o_delta[ref_block_now+1'b1] <= delta_next;
         end else begin
           ref_left_r <= ref_left_r - BLOCK_LEFT_W'(LANES);
@@ -504,17 +512,8 @@ module mub_rake_track
 
         drift_r <= drift_next;
         if (apply) begin
-          pending_r <= '0;
-        end else if (pending_r == '0 && drift_sum >= ACC_HALF) begin
-          pending_r       <= 2'sd1;
-          pending_block_r <= ref_block_now + 2'd2;
-          o_slip          <= 2'sd1;
-          o_slip_block    <= ref_block_now + 2'd2;
-        end else if (pending_r == '0 && drift_sum < -ACC_HALF) begin
-          pending_r       <= -2'sd1;
-          pending_block_r <= ref_block_now + 2'd2;
-          o_slip          <= -2'sd1;
-          o_slip_block    <= ref_block_now + 2'd2;
+          o_slip       <= slip_up ? 2'sd1 : -2'sd1;
+          o_slip_block <= ref_block_now + 1'b1;
         end
       end
     end
@@ -631,14 +630,16 @@ module mub_rake_track
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // At most one slip a block, and a block lasts at least 170 clocks
   a_slip_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-    (o_slip != '0) |=> (o_slip == '0));
-  // The tracked path takes a scheduled slip in at its next block start,
-  // which may be in the clock that o_slip is sent
-  a_slip_applied :
+    (o_slip != '0) |=> (o_slip == '0) [* 169]);
+  a_slip_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-    (o_slip != '0) |-> ##[0:172] apply);
+    apply |-> (drift_next >= -ACC_HALF) && (drift_next < ACC_HALF));
+  a_offset_within_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    ref_started_r |-> (drift_r > -ACC_ONE) && (drift_r < ACC_ONE));
   // Both blocks around a slip are within one block's motion and two steps of
   // half a sample, which bounds the edge weights and so the gain step
   logic [DELTA_W-1:0] slip_margin;
