@@ -516,10 +516,22 @@ output contract (first on the first of 12, exactly 12 per block, the block
 count of the frame, no symbol after the end, an abort or a stop) and a
 cycle watchdog. It also checks the finger timing. The sample index of a
 started finger's next chip, less two samples per chip before it and less
-its bin, must be the same for all started fingers whenever a slip is
-scheduled, and it may change only where the finger's next chip is chip 0
-or 1 of a block. This check reads the fingers' own registers (enabled_r,
-offset_r and chip_r), so it must follow any change to them.
+its bin, may change only where the finger's next chip is chip 0 or 1 of a
+block. In block j of the finger's own path it must equal a value common to
+all fingers of the frame plus the slips that the tracked path took for
+blocks 0 to j, which the testbench places by counting the tracked path's
+block starts. This check reads the fingers' own registers (enabled_r,
+offset_r and chip_r) and the tracked path's block number (ref_block_r), so
+it must follow any change to them.
+
+The cases slip_reverse, slip_edges and slip_turn add weak fingers on bins 0
+and 1,023, 256 samples ahead of the tracked path and 767 behind it, to the
+band-limited channel, and start the accumulator near half a sample. In
+slip_reverse and slip_edges the rate is fixed, and the testbench plans the
+slips from it with the rule of section 6. The DUT must take exactly the
+planned slips, at the planned blocks, and none against the rate. A draw
+of slip_edges that brings a decision within 10^-3 sample of half a sample
+cannot be planned and is drawn again.
 
 ==================  ===========================================================
 Case                Stimulus
@@ -573,6 +585,29 @@ slip_gain           Gaussian channel, three paths, 0.3 sample past the grid,
                     against the combining model
 slip_gain_repeat    as slip_gain, 0.7 sample past the grid, -40 ppm, at least
                     four repeats
+slip_reverse        band-limited channel, one path, fingers on bins 0 and
+                    1,023, +42,663 x 2^-30 sample per sample (39.7 ppm), the
+                    accumulator starting at -0.507 sample, past half a sample
+                    against the rate, so no repeat, and skips at blocks 51
+                    and 100
+slip_edges          as slip_reverse at 5 to 95 ppm either way, the
+                    accumulator starting within 1/64 sample of either half
+                    sample, on every other seed past -1/2 against a positive
+                    rate, the slips as planned
+slip_hold           as slip_reverse at +6 ppm, the accumulator starting at
+                    -0.505 sample and still past -1/2 at the first decision,
+                    so no slip at all
+slip_turn           as slip_reverse with tl.drift at +14 ppm and the path at
+                    -14 ppm, which the pilot loop finds from the carrier, so
+                    the rate turns while the accumulator starts at -0.506
+                    sample, at least one repeat
+slip_back           as slip_turn at +14.5 and -14.5 ppm from 0.464 sample, so
+                    that a skip at block 7 is followed by a repeat at block
+                    9, which the finger on bin 1,023 holds together, two
+                    slips at most two blocks apart required
+slip_back_next      as slip_back at +14.49 and -14.49 ppm, where seeds 1 and
+                    4 give the repeat at block 8, two slips in adjacent
+                    blocks required
 dc_offset           one path, +40 ppm, 5 degrees per block, an offset of
                     (2.0, -1.5) front-end units on every sample (a tenth of a
                     pilot sample) and rounding dithered by up to half a unit,
@@ -608,6 +643,7 @@ Path at +600 samples, 80 ppm       1.19, 3.6     1.6          5.0
 Band-limited, one path, 40 ppm     not computed  0.3          1.2
 Band-limited, short estimate       not computed  0.8          1.8
 Band-limited, path at +700         not computed  1.3          5.0
+Band-limited, fingers on 0, 1,023  not computed  1.3          5.0
 Gaussian, three paths, 40 ppm      model         model + 0.1  model + 0.5
 =================================  ============  ===========  ===========
 
@@ -646,6 +682,7 @@ Path at +600 samples, 80 ppm       1.19      3.16
 Band-limited, one path, 40 ppm     0.29      0.78
 Band-limited, short estimate       0.33      0.79
 Band-limited, path at +700         0.95      3.10
+Band-limited, fingers on 0, 1,023  0.91      3.02
 Gaussian, three paths, 40 ppm      0.38      1.40
 =================================  ========  ========
 
@@ -712,9 +749,10 @@ applied to the present testbench and to the design before its neighbour
 search and amplitude multiply were split for timing, with slip_gain
 seed 1. The
 next four were applied to the design before the weights were
-interpolated. The others, except the last two, were applied before the
+interpolated. The others, except the last four, were applied before the
 finger lag of section 3.1 changed, and none of the older ones has been
-repeated since.
+repeated since. The last two were applied to the present design and
+testbench.
 
 ============================================  ================
 Fault                                         Caught by
@@ -749,6 +787,12 @@ combining slot counts modulo 2                back_to_back
 collecting copy dropped while a frame runs    back_to_back
 single finger for an empty set removed        no_pair
 SFD reference left at the floor of the peak   frac_flip
+slip taken against the rate                   slip_hold (repeat at
+                                              block 2, skip at 3)
+finger queue of one slip                      slip_back,
+                                              slip_back_next
+                                              (a_queue_room,
+                                              a_slips_counted)
 ============================================  ================
 
 10 Limitations
@@ -818,3 +862,12 @@ SFD reference left at the floor of the peak   frac_flip
   0.03 sample for 1 ppm over 16 pairs.
 - The loop gains were chosen for a stable second-order loop (poles at
   radius 0.71 and 0.87) and were not tuned against noise.
+- On the band-limited channel with fingers on bins 0 and 1,023, the
+  frames of slip_edges at positive rates of 24 to 70 ppm err by 0.52 to
+  0.91 DAC steps rms, and those at negative rates of 7 to 49 ppm by 0.19
+  to 0.34. The cause of this asymmetry has not been found. It is within
+  the limit of 1.3, and the slip checks of these cases do not depend on
+  it.
+- The queue of three slips per finger is filled to two in slip_back and
+  slip_back_next. Three slips in three adjacent blocks need the rate to
+  turn twice within two blocks, which no test reaches.

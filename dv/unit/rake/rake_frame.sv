@@ -79,6 +79,9 @@ package rake_frame_pkg;
     // Without pairs, a smooth channel's path moves by tap_shift/64 sample
     // from where its taps were measured to the SFD pair
     int     tap_shift;
+    // Weak fingers on bins 0 and 1023 as well, 256 samples ahead of the
+    // tracked path and 767 behind it
+    bit     edge_fingers;
     int     pair_frac          [          ];
     longint pair_time          [          ];
     int     pre_samples;
@@ -143,6 +146,7 @@ package rake_frame_pkg;
       this.est_bias           = 0.0;
       this.bias_pairs         = 1;
       this.tap_shift          = 0;
+      this.edge_fingers       = 0;
       this.pre_samples        = PRE_SAMPLES;
       this.rms_limit          = 0.5;
       this.max_limit          = 1.5;
@@ -193,6 +197,23 @@ package rake_frame_pkg;
       if (est_pairs > 0) set_pairs();
       else if (gauss) set_channel_taps();
       else if (smooth) set_shifted_taps();
+      if (edge_fingers) add_edge_fingers();
+    endfunction
+
+    function void add_edge_fingers();
+      int outer[2];
+      outer = '{0, 1023};
+      foreach (outer[e]) begin
+        for (int f = 0; f < FINGER_SLOTS; f++) begin
+          if (!used[f]) begin
+            bin[f]    = outer[e];
+            tap_re[f] = 300;
+            tap_im[f] = -200;
+            used[f]   = 1;
+            break;
+          end
+        end
+      end
     endfunction
 
     // Response at t samples after the start of one held DAC sample

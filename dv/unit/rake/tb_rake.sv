@@ -66,6 +66,11 @@ module tb_rake;
   real       dc_gain_limit;
   real       dc_gain_max;
   bit        dither_on;
+  int        slip_sign;
+  bit        plan_on;
+  int        plan_blocks    [$];
+  int        plan_dirs      [$];
+  int        slip_gap;
 
   // Monitor state
   int        frame_now;
@@ -133,6 +138,60 @@ module tb_rake;
     fr.gain_im    = '{0.0, 0.7079 * $sin(1.0), 0.5012 * $sin(-2.0)};
   endfunction
 
+  // One band-limited path, weak fingers 256 samples ahead of the tracked
+  // path and 767 behind it, and the drift accumulator started at
+  // (m - 32) / 64 sample plus the remainder of the motion to the header,
+  // rounded to 1/64 sample, which is up to 1/128 sample either way. The
+  // rate is fixed, so the slips are planned from it: a slip for block b is
+  // decided at the start of block b - 1, where the accumulator holds the
+  // offset at the middle of block b, and only in the direction of the rate.
+  // The result is 0 when a decision comes within 10^-3 sample of half a
+  // sample, where the plan cannot tell the block.
+  function automatic bit set_edge_path(rake_frame fr, real drift, int m, output real phase);
+    longint rate;
+    longint motion;
+    longint lead;
+    int     shift;
+    real    step;
+    int     grid;
+    fr.smooth       = 1;
+    fr.delay_frac   = 0.3;
+    fr.drift_tl     = drift;
+    fr.edge_fingers = 1;
+    fr.rms_limit    = 1.3;
+    fr.max_limit    = 5.0;
+    rate   = longint'($rtoi(drift * 68719476736.0)) >>> 6;
+    motion = 1794 * rate;
+    lead   = (motion + (64'sd1 <<< 23)) >>> 24;
+    shift  = int'((longint'(m) - 32 - lead) % 64);
+    if (shift < -32) shift += 64;
+    if (shift > 31) shift -= 64;
+    fr.tap_shift = shift;
+    phase = real'(m - 32) / 64.0 + real'(motion - (lead <<< 24)) / 1073741824.0;
+    step  = real'(rate) / 1073741824.0;
+    $display("%s: rate %0d x 2^-30, start %.5f sample", fr.name, rate, phase);
+    plan_on = 1;
+    plan_blocks.delete();
+    plan_dirs.delete();
+    slip_sign = (rate > 0) ? 1 : (rate < 0) ? -1 : 0;
+    grid = 0;
+    for (int b = 2; b < fr.blocks; b++) begin
+      real value;
+      value = phase + 512.0 * real'(b - 1) * step - real'(grid);
+      if ($abs($abs(value) - 0.5) < 1.0e-3) return 0;
+      if (value >= 0.5 && rate >= 0) begin
+        grid++;
+        plan_blocks.push_back(b);
+        plan_dirs.push_back(1);
+      end else if (value < -0.5 && rate <= 0) begin
+        grid--;
+        plan_blocks.push_back(b);
+        plan_dirs.push_back(-1);
+      end
+    end
+    return 1;
+  endfunction
+
   task automatic setup_case();
     rake_frame fr;
     longint    at;
@@ -148,7 +207,76 @@ module tb_rake;
     dc_gain_limit = 0.0;
     dc_gain_max = 0.0;
     dither_on = 0;
+    slip_sign = 0;
+    plan_on = 0;
     case (test_case)
+      // +42,663 x 2^-30 sample per sample with the accumulator starting at
+      // -0.507 sample, beyond half a sample against the rate. The path comes
+      // back inside within the first block, so no repeat may be taken, and
+      // the skips at blocks 51 and 100 must reach every finger.
+      "slip_reverse": begin
+        real start;
+        fr = new("slip_reverse", 120, 64'd40000);
+        void'(set_edge_path(fr, 42663.0 / 1073741824.0, 0, start));
+        frames.push_back(fr);
+        min_skips = 2;
+      end
+      // +6 ppm with the accumulator starting at -0.505 sample, still past
+      // half a sample at the start of block 1, where the rate points back
+      // inside, so no slip at all
+      "slip_hold": begin
+        real start;
+        fr = new("slip_hold", 100, 64'd40000);
+        void'(set_edge_path(fr, 6.0e-6, 0, start));
+        frames.push_back(fr);
+      end
+      // Rates of 5 to 95 ppm either way, with the accumulator starting
+      // within 1/64 sample of either half sample. Every other draw starts
+      // beyond -1/2 sample against a positive rate, as slip_reverse does.
+      "slip_edges": begin
+        int  m;
+        real ppm;
+        bit  against;
+        real start;
+        fr = new("slip_edges", 100, 64'd40000);
+        against = ($urandom_range(1) == 1);
+        do begin
+          ppm = real'($urandom_range(950, 50)) / 10.0;
+          if (!against && $urandom_range(1) == 1) ppm = -ppm;
+          case ($urandom_range(3))
+            0:       m = 0;
+            1:       m = 1;
+            2:       m = 62;
+            default: m = 63;
+          endcase
+          if (against) m = 0;
+        end while (!set_edge_path(fr, ppm * 1.0e-6, m, start) || (against && start >= -0.5));
+        frames.push_back(fr);
+      end
+      // The SFD's drift is +14 ppm but the path's -14 ppm, which the pilot
+      // loop finds through the carrier, so the rate turns over the first
+      // blocks while the accumulator starts beyond -1/2 sample. Plusargs set
+      // the start and the two rates, and slip_gap asks for two slips at most
+      // that many blocks apart, which the finger on bin 1023 must then hold
+      // at once.
+      "slip_turn": begin
+        real start;
+        int  m;
+        real ppm_sfd;
+        real ppm_path;
+        if (!$value$plusargs("turn_m=%d", m)) m = 0;
+        if (!$value$plusargs("turn_sfd=%f", ppm_sfd)) ppm_sfd = 14.0;
+        if (!$value$plusargs("turn_path=%f", ppm_path)) ppm_path = -14.0;
+        fr = new("slip_turn", 120, 64'd40000);
+        void'(set_edge_path(fr, ppm_sfd * 1.0e-6, m, start));
+        fr.freq   = (ppm_sfd - ppm_path) * 1.0e-6 * real'(fr.ratio2) / 2.0;
+        fr.phase0 = 0.4;
+        frames.push_back(fr);
+        plan_on     = 0;
+        slip_sign   = 0;
+        check_from  = 40;
+        min_repeats = 1;
+      end
       // One path, +100 ppm, across the index wrap
       "single": begin
         fr          = new("single", 48, (64'd1 << 34) - 9000);
@@ -938,6 +1066,8 @@ module tb_rake;
     if (rst_n) begin
       if (u_dut.slip == 2'sd1) skips++;
       if (u_dut.slip == -2'sd1) repeats++;
+      if (u_dut.slip != 0 && slip_sign != 0 && int'(u_dut.slip) != slip_sign)
+        fail($sformatf("slip %0d against the rate", u_dut.slip));
     end
     if (rst_n && sym.valid) begin
       if (draining) begin
@@ -1011,12 +1141,13 @@ module tb_rake;
   // ---------------------------------------------------------------------------
   // Finger lags
   // ---------------------------------------------------------------------------
-  // Every started finger must have taken every slip. Its next chip's sample
-  // index, less two samples per chip before it and less its bin, is then the
-  // same for all fingers. It is compared whenever a slip is scheduled, by
-  // which time the previous one has reached every finger. A finger's value
-  // may change only where its next chip is chip 0 or 1 of a block, because
-  // a slip belongs in the gap before chip 0.
+  // A finger's next chip's sample index, less two samples per chip before it
+  // and less its bin, moves only with the slips it has applied. In block j
+  // of its own path it must equal the frame's common value plus the slips
+  // that the tracked path took for blocks 0 to j. The tracked path's slips
+  // are placed by counting its block starts. A finger's value may change
+  // only where its next chip is chip 0 or 1 of a block, because a slip
+  // belongs in the gap before chip 0.
   logic   [       7:0] finger_chip   [FINGER_SLOTS];
   logic   [      13:0] finger_offset [FINGER_SLOTS];
   logic                finger_enabled[FINGER_SLOTS];
@@ -1024,7 +1155,16 @@ module tb_rake;
   logic   [       7:0] finger_last   [FINGER_SLOTS];
   logic   [SIDX_W-1:0] finger_lag    [FINGER_SLOTS];
   bit                  finger_was    [FINGER_SLOTS];
+  longint              finger_seen   [FINGER_SLOTS];
   int                  lag_checks;
+  int                  track_block;
+  logic   [       1:0] track_last;
+  int                  track_slips   [int];
+  int                  slip_targets  [$];
+  int                  slip_dirs     [$];
+  int                  slip_frames   [$];
+  bit                  base_known;
+  logic   [SIDX_W-1:0] lag_base;
 
   for (genvar f = 0; f < FINGER_SLOTS; f++) begin : g_lag
     assign finger_chip[f]    = u_dut.g_finger[f].u_finger.chip_r;
@@ -1032,42 +1172,70 @@ module tb_rake;
     assign finger_enabled[f] = u_dut.g_finger[f].u_finger.enabled_r;
   end
 
+  function automatic int slips_through(int block);
+    int sum;
+    sum = 0;
+    foreach (track_slips[b]) if (b <= block) sum += track_slips[b];
+    return sum;
+  endfunction
+
+  // Tracked path's blocks and slips of the running frame
   always @(posedge clk) begin
-    logic [SIDX_W-1:0] lag    [FINGER_SLOTS];
-    bit                started[FINGER_SLOTS];
-    int                first;
+    if (!rst_n || u_dut.finger_load) begin
+      track_block = 0;
+      track_last  = '0;
+      track_slips.delete();
+      base_known  = 0;
+    end else begin
+      if (u_dut.u_track.ref_block_r != track_last) track_block++;
+      track_last = u_dut.u_track.ref_block_r;
+      if (u_dut.slip != 0) begin
+        int target;
+        target = track_block + int'(2'(u_dut.slip_block - 2'(track_block)));
+        if (track_slips.exists(target)) fail($sformatf("second slip for block %0d", target));
+        track_slips[target] = int'(u_dut.slip);
+        slip_targets.push_back(target);
+        slip_dirs.push_back(int'(u_dut.slip));
+        slip_frames.push_back(frame_now);
+        if (verbose) $display("slip %0d for block %0d at cycle %0d", u_dut.slip, target, cycle);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    logic [SIDX_W-1:0] lag;
+    bit                started;
+    int                block;
     for (int f = 0; f < FINGER_SLOTS; f++) begin
       if (!finger_enabled[f]) begin
         finger_wraps[f] = 0;
         finger_last[f]  = '0;
+        finger_seen[f]  = -1;
       end else if (finger_chip[f] < finger_last[f]) begin
         finger_wraps[f]++;
       end
       finger_last[f] = finger_chip[f];
-      started[f] = finger_enabled[f] && (signed'(finger_offset[f]) <= 2);
-      lag[f] = u_dut.store_idx + SIDX_W'(signed'(finger_offset[f])) -
-               SIDX_W'(2 * (256 * finger_wraps[f] + longint'(finger_chip[f]))) -
-               SIDX_W'(u_dut.run_fingers_r.f[f].bin);
-      if (rst_n && started[f] && finger_was[f] && lag[f] != finger_lag[f] && finger_chip[f] > 1)
+      started = finger_enabled[f] && (signed'(finger_offset[f]) <= 2);
+      lag = u_dut.store_idx + SIDX_W'(signed'(finger_offset[f])) -
+            SIDX_W'(2 * (256 * finger_wraps[f] + longint'(finger_chip[f]))) -
+            SIDX_W'(u_dut.run_fingers_r.f[f].bin);
+      if (rst_n && started && finger_was[f] && lag != finger_lag[f] && finger_chip[f] > 1)
         fail($sformatf("finger %0d slipped before chip %0d of a block", f, finger_chip[f]));
-      finger_was[f] = started[f];
-      finger_lag[f] = lag[f];
-    end
-    if (rst_n && u_dut.slip != 0) begin
-      first = -1;
-      for (int f = 0; f < FINGER_SLOTS; f++) begin
-        if (!started[f]) continue;
-        if (first < 0) first = f;
-        else if (lag[f] != lag[first])
-          fail($sformatf(
-               "finger %0d (bin %0d) is %0d samples off finger %0d at a slip",
-               f,
-               u_dut.run_fingers_r.f[f].bin,
-               longint'(signed'(lag[f] - lag[first])),
-               first
-               ));
+      finger_was[f] = started;
+      finger_lag[f] = lag;
+      block = int'(finger_wraps[f]);
+      if (rst_n && started && finger_chip[f] > 1 && finger_seen[f] != block) begin
+        finger_seen[f] = block;
+        if (!base_known) begin
+          base_known = 1;
+          lag_base   = lag - SIDX_W'(slips_through(block));
+        end else if (lag != lag_base + SIDX_W'(slips_through(block))) begin
+          fail($sformatf("finger %0d (bin %0d) is %0d samples off the tracked path's slips in block %0d",
+                         f, u_dut.run_fingers_r.f[f].bin,
+                         longint'(signed'(lag - lag_base - SIDX_W'(slips_through(block)))), block));
+        end
+        if (track_slips.exists(block)) lag_checks++;
       end
-      if (first >= 0) lag_checks++;
     end
   end
 
@@ -1117,7 +1285,38 @@ module tb_rake;
       $display("gain off one with the DC offset by %.4f at most (limit %.4f)", dc_gain_max,
                dc_gain_limit);
     $display("slips: %0d skips, %0d repeats, %0d finger lag checks", skips, repeats, lag_checks);
-    if (skips + repeats > 1 && lag_checks == 0) fail("finger lags never compared");
+    // A slip for a block whose symbols came out has passed some finger
+    foreach (slip_targets[n]) begin
+      if (slip_frames[n] < MAX_FRAMES && slip_targets[n] < blocks_seen[slip_frames[n]] &&
+          lag_checks == 0)
+        fail($sformatf("finger lags never compared after the slip for block %0d", slip_targets[n]));
+    end
+    if (slip_gap > 0) begin
+      bit close;
+      close = 0;
+      for (int n = 1; n < slip_targets.size(); n++)
+        if (slip_targets[n] - slip_targets[n-1] <= slip_gap) close = 1;
+      if (!close) fail($sformatf("no two slips within %0d blocks", slip_gap));
+    end
+    if (plan_on) begin
+      string planned;
+      string taken;
+      int    kept;
+      planned = "";
+      taken   = "";
+      foreach (plan_blocks[n]) planned = {planned, $sformatf(" %0d@%0d", plan_dirs[n], plan_blocks[n])};
+      kept = 0;
+      foreach (slip_targets[n]) begin
+        if (slip_targets[n] >= frames[0].blocks) continue;
+        taken = {taken, $sformatf(" %0d@%0d", slip_dirs[n], slip_targets[n])};
+        if (kept >= plan_blocks.size() || plan_blocks[kept] != slip_targets[n] ||
+            plan_dirs[kept] != slip_dirs[n])
+          fail($sformatf("slip %0d for block %0d is not in the plan", slip_dirs[n], slip_targets[n]));
+        kept++;
+      end
+      $display("slips planned:%s, taken:%s", planned, taken);
+      if (kept != plan_blocks.size()) fail("planned slips were not taken");
+    end
     if (skips < min_skips) fail("no skip was forced");
     if (repeats < min_repeats) fail("no repeat was forced");
     if (need_overlap && !overlapped) fail("second frame did not arrive while the first drained");
@@ -1138,6 +1337,7 @@ module tb_rake;
     longint    done_idx;
     if (!$value$plusargs("case=%s", test_case)) test_case = "single";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("slip_gap=%d", slip_gap)) slip_gap = 0;
     void'($urandom(seed));
     verbose    = $test$plusargs("verbose");
     errors     = 0;
