@@ -657,11 +657,12 @@ finger check, and their symbol limits only bound the interference between
 the two paths.
 
 The tests are listed in dv/tests/unit_rake.yaml and run with
-``make test-sim TESTS=unit_rake``. All 40 runs passed in the simulator on
-commit f1d572e, and the 38 runs of the list without the sts case on
-commit 2f53331. They are the 18 cases with one to three seeds, and the
-multipath case from a random initial state of every flop and RAM bit of
-mub_rake (seeds 4 and 5). On the design before pilot 0 was left out, the
+``make test-sim TESTS=unit_rake``. All 62 runs of the list passed in the
+simulator on commit 9f325fe. The 40 runs without the slip cases of
+section 6 passed on commit f1d572e, and the 38 of them without the sts
+case on commit 2f53331. These 40 are the 18 cases with one to three seeds,
+and the multipath case from a random initial state of every flop and RAM
+bit of mub_rake (seeds 4 and 5). On the design before pilot 0 was left out, the
 first seed of every case then in the list also passed in Verilator 5.052
 with assertions on, in the coverage build (dv/coverage/run_coverage.py
 with the list unit_rake alone), which measured 98.2 % of the lines and
@@ -713,8 +714,8 @@ same symbol despread from the transmitter's DAC output, and a frame fails
 when its symbol SNR falls more than 3 dB below the 15 dB that 16 chips of
 two samples gain over the per-sample SNR, for per-sample SNRs up to 10 dB.
 All 33 runs of the list passed on the design before pilot 0 was left
-out, and again on commit f1d572e, which holds the three-pilot sum of
-section 5.1. The symbol SNR of
+out, again on commit f1d572e, which holds the three-pilot sum of section
+5.1, and on commit 9f325fe. The symbol SNR of
 three of them against the design before the weights were interpolated,
 both run on the same bench, is given in the following table (seed 1, one
 figure per frame).
