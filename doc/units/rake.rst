@@ -314,16 +314,17 @@ while the rate points back inside is instead left to return by itself, as
 happens at the start of a frame, where the remainder lies between -0.508
 and 0.492 sample. A slip therefore leaves the accumulator within half a
 sample (assertion a_slip_inside), and a slip in the opposite direction can
-follow only after the rate has turned. The accumulator stays within one sample
-(assertion a_offset_within_one). Slips in the same direction lie about
-1 / (512 ``|r|``) blocks apart for a rate r, 49 blocks at 40 ppm.
+follow only after the rate has turned. The accumulator stays within one
+sample (assertion a_offset_within_one). Slips in the same direction lie
+about 1 / (512 ``|r|``) blocks apart for a rate r, 49 blocks at 40 ppm.
 
 At the start of block k the value of the accumulator, after any slip
 taken there, is rounded to 2^-8 sample, held within one sample, and
 written into a table of four blocks indexed by the two-bit block number,
 which the weights of section 4.1 read for block k + 1. Blocks 0 and 1
-take the starting value, less 512 times the rate for block 0, so the
-first slip can come at block 2.
+take the starting value, less 512 times the rate for block 0. The first
+decision is made at the start of block 1, so the first slip can come at
+block 2.
 
 The slip goes to the fingers as a direction and a two-bit block number in
 the clock after the decision. Each finger queues it and applies it at the
@@ -686,6 +687,9 @@ Band-limited, path at +700         0.95      3.10
 Band-limited, fingers on 0, 1,023  0.91      3.02
 Gaussian, three paths, 40 ppm      0.38      1.40
 =================================  ========  ========
+
+The row of the fingers on bins 0 and 1,023 comes from the runs on commit
+9f325fe.
 
 In slip_gain and slip_gain_repeat (seeds 1 and 2) the model's own error
 was 0.35 to 0.36 rms and 1.24 to 1.32 peak, and each frame slipped five
