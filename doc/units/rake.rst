@@ -295,30 +295,54 @@ The accumulator holds the path's offset from the fingers' grid as it will
 be 768 samples after the tracked path's current sample, which is one and
 a half blocks. It starts at the remainder of section 3.1 in the clock in
 which the tracked path's first header chip passes, and adds three times
-the rate each clock. When it passes plus or minus half a sample, a slip is
-scheduled for the tracked path's block after next (a skip upward, as paths
-move later with positive drift, design description section 3.5, and a
-repeat downward). The slip then lands at a block start between 512 and
-1,024 samples after the crossing, so within a quarter block of the time at
-which the path is half a sample off its taps. The accumulator drops by one
-sample when the tracked path enters the block before the slipped one.
+the rate each clock. At the start of block k of the tracked path it
+therefore holds the offset d at the middle of block k + 1, and the slip
+for block k + 1 is decided there, from the accumulator of the clock
+before. A skip is taken when the accumulator is at half a sample or more
+and the rate is zero or positive, and a repeat when it is below minus half
+a sample and the rate is zero or negative (a skip upward, as paths move
+later with positive drift, design description section 3.5). The
+accumulator drops or rises by one sample in the same clock. With a steady
+rate, block k + 1 is then the first block whose middle lies past half a
+sample, and the slip lands within a quarter block of the time at which the
+path is half a sample off its taps.
 
-At the start of block k the accumulator holds the offset d at the middle
-of block k + 1. That value, after any slip applied there, is rounded to
-2^-8 sample, held within one sample, and written into a table of four
-blocks indexed by the two-bit block number, which the weights of section
-4.1 read. Blocks 0 and 1 take the starting value, less 512 times the rate
-for block 0.
+A slip is never taken against the rate. It would leave the accumulator
+near the opposite half sample and moving toward it, so the reverse slip
+would follow within a block or two. An accumulator past half a sample
+while the rate points back inside is instead left to return by itself, as
+happens at the start of a frame, where the remainder lies between -0.508
+and 0.492 sample. A slip therefore leaves the accumulator within half a
+sample (assertion a_slip_inside), and a slip in the opposite direction can
+follow only after the rate has turned. The accumulator stays within one
+sample (assertion a_offset_within_one). Slips in the same direction lie
+about 1 / (512 ``|r|``) blocks apart for a rate r, 49 blocks at 40 ppm.
 
-The slip goes to the fingers as a direction and a two-bit block number.
-Each finger keeps it and applies it at the start of that block of its own
-path. Fingers lie from 256 samples ahead of the tracked path to 767 behind
-it, so the block after next is still ahead of every finger and at most
-three block starts away, and two bits name it. A finger that has not yet
-started keeps the slip as well. The next slip can come only after the
-previous one has reached the tracked path, and slips are more than three
-blocks apart below about 600 ppm, so one slip at a time is kept
-(assertions a_slip_applied and a_one_pending).
+At the start of block k the value of the accumulator, after any slip
+taken there, is rounded to 2^-8 sample, held within one sample, and
+written into a table of four blocks indexed by the two-bit block number,
+which the weights of section 4.1 read for block k + 1. Blocks 0 and 1
+take the starting value, less 512 times the rate for block 0. The first
+decision is made at the start of block 1, so the first slip can come at
+block 2.
+
+The slip goes to the fingers as a direction and a two-bit block number in
+the clock after the decision. Each finger queues it and applies it at the
+start of that block of its own path. Fingers lie from 256 samples ahead of
+the tracked path to 767 behind it. When the tracked path starts block k,
+the finger 256 samples ahead is 256 samples into its block k and the
+finger 767 samples behind is 257 samples into its block k - 2, so block
+k + 1 is still ahead of every finger and at most three block starts away,
+which two bits name. A finger that has not yet started keeps its slips as
+well. Decisions come at most once a block, at least 170 clocks apart
+(assertion a_slip_spacing). The finger 767 samples behind applies the slip
+for block k + 1 when the tracked path is 255 samples into block k + 2,
+after the decisions at the starts of blocks k + 1 and k + 2, so a finger
+holds up to three slips. Each finger keeps them in a queue of three, in
+order (assertions a_queue_room, a_slip_ahead and a_pending_ahead), and
+counts the slips that the tracked path sends against those it has applied
+and still holds (assertion a_slips_counted). Below about 600 ppm, more
+than one is held only where the rate turns near half a sample.
 
 6.1 Gain at a slip
 ------------------
@@ -326,8 +350,9 @@ blocks apart below about 600 ppm, so one slip at a time is kept
 At a slip every finger steps one sample. After a skip the finger at bin b
 samples the point that the finger at bin b + 1 sampled in the block
 before, moved on by the path's motion over one block, 512 r samples for a
-rate r. The slip rule places it where the middle of a block first passes
-half a sample, so the block before it has d between 1/2 - 512 ``|r|`` and 1/2,
+rate r. With a steady rate the slip rule places it where the middle of a block
+first passes half a sample, so the block before it has d between
+1/2 - 512 ``|r|`` and 1/2,
 and the slipped block d + 512 r - 1. Within a group of adjacent fingers
 the weight of that point is (1 - d) h_(b+1) + d h_b before and
 (d + 512 r) h_b + (1 - d - 512 r) h_(b+1) after, which differ by 512 r
@@ -431,10 +456,10 @@ Estimate centre        8         1/64 sample
 Output symbol, amp     16        combined / 2^13
 =====================  ========  ===========================================
 
-Synthesized alone (make synth-rake), the unit has 109,567 cells, 23,381
-registers and 17,374.8 um2, against 98,577 cells and 15,745.2 um2 before
-the weights were interpolated, and a setup slack of +55.3 ps at the slow
-corner in the synthesis timing, on the combiner's weight multiply.
+Synthesized alone (make synth-rake), the unit has 110,552 cells, 23,532
+registers and 17,458.9 um2, and a setup slack of +107.7 ps at the slow
+corner in the synthesis timing, on the input path from rxhdr.end_idx to
+the frame's block count, and +316.8 ps from register to register.
 
 9 Verification
 ==============
@@ -492,10 +517,22 @@ output contract (first on the first of 12, exactly 12 per block, the block
 count of the frame, no symbol after the end, an abort or a stop) and a
 cycle watchdog. It also checks the finger timing. The sample index of a
 started finger's next chip, less two samples per chip before it and less
-its bin, must be the same for all started fingers whenever a slip is
-scheduled, and it may change only where the finger's next chip is chip 0
-or 1 of a block. This check reads the fingers' own registers (enabled_r,
-offset_r and chip_r), so it must follow any change to them.
+its bin, may change only where the finger's next chip is chip 0 or 1 of a
+block. In block j of the finger's own path it must equal a value common to
+all fingers of the frame plus the slips that the tracked path took for
+blocks 0 to j, which the testbench places by counting the tracked path's
+block starts. This check reads the fingers' own registers (enabled_r,
+offset_r and chip_r) and the tracked path's block number (ref_block_r), so
+it must follow any change to them.
+
+The cases slip_reverse, slip_edges and slip_turn add weak fingers on bins 0
+and 1,023, 256 samples ahead of the tracked path and 767 behind it, to the
+band-limited channel, and start the accumulator near half a sample. In
+slip_reverse and slip_edges the rate is fixed, and the testbench plans the
+slips from it with the rule of section 6. The DUT must take exactly the
+planned slips, at the planned blocks, and none against the rate. A draw
+of slip_edges that brings a decision within 10^-3 sample of half a sample
+cannot be planned and is drawn again.
 
 ==================  ===========================================================
 Case                Stimulus
@@ -549,6 +586,29 @@ slip_gain           Gaussian channel, three paths, 0.3 sample past the grid,
                     against the combining model
 slip_gain_repeat    as slip_gain, 0.7 sample past the grid, -40 ppm, at least
                     four repeats
+slip_reverse        band-limited channel, one path, fingers on bins 0 and
+                    1,023, +42,663 x 2^-30 sample per sample (39.7 ppm), the
+                    accumulator starting at -0.507 sample, past half a sample
+                    against the rate, so no repeat, and skips at blocks 51
+                    and 100
+slip_edges          as slip_reverse at 5 to 95 ppm either way, the
+                    accumulator starting within 1/64 sample of either half
+                    sample, on every other seed past -1/2 against a positive
+                    rate, the slips as planned
+slip_hold           as slip_reverse at +6 ppm, the accumulator starting at
+                    -0.505 sample and still past -1/2 at the first decision,
+                    so no slip at all
+slip_turn           as slip_reverse with tl.drift at +14 ppm and the path at
+                    -14 ppm, which the pilot loop finds from the carrier, so
+                    the rate turns while the accumulator starts at -0.506
+                    sample, at least one repeat
+slip_back           as slip_turn at +14.5 and -14.5 ppm from 0.464 sample, so
+                    that a skip at block 7 is followed by a repeat at block
+                    9, which the finger on bin 1,023 holds together, two
+                    slips at most two blocks apart required
+slip_back_next      as slip_back at +14.49 and -14.49 ppm, where seeds 1 and
+                    4 give the repeat at block 8, two slips in adjacent
+                    blocks required
 dc_offset           one path, +40 ppm, 5 degrees per block, an offset of
                     (2.0, -1.5) front-end units on every sample (a tenth of a
                     pilot sample) and rounding dithered by up to half a unit,
@@ -584,6 +644,7 @@ Path at +600 samples, 80 ppm       1.19, 3.6     1.6          5.0
 Band-limited, one path, 40 ppm     not computed  0.3          1.2
 Band-limited, short estimate       not computed  0.8          1.8
 Band-limited, path at +700         not computed  1.3          5.0
+Band-limited, fingers on 0, 1,023  not computed  1.3          5.0
 Gaussian, three paths, 40 ppm      model         model + 0.1  model + 0.5
 =================================  ============  ===========  ===========
 
@@ -597,11 +658,12 @@ finger check, and their symbol limits only bound the interference between
 the two paths.
 
 The tests are listed in dv/tests/unit_rake.yaml and run with
-``make test-sim TESTS=unit_rake``. All 40 runs passed in the simulator on
-commit f1d572e, and the 38 runs of the list without the sts case on
-commit 2f53331. They are the 18 cases with one to three seeds, and the
-multipath case from a random initial state of every flop and RAM bit of
-mub_rake (seeds 4 and 5). On the design before pilot 0 was left out, the
+``make test-sim TESTS=unit_rake``. All 62 runs of the list passed in the
+simulator on commit 9f325fe. The 40 runs without the slip cases of
+section 6 passed on commit f1d572e, and the 38 of them without the sts
+case on commit 2f53331. These 40 are the 18 cases with one to three seeds,
+and the multipath case from a random initial state of every flop and RAM
+bit of mub_rake (seeds 4 and 5). On the design before pilot 0 was left out, the
 first seed of every case then in the list also passed in Verilator 5.052
 with assertions on, in the coverage build (dv/coverage/run_coverage.py
 with the list unit_rake alone), which measured 98.2 % of the lines and
@@ -622,8 +684,12 @@ Path at +600 samples, 80 ppm       1.19      3.16
 Band-limited, one path, 40 ppm     0.29      0.78
 Band-limited, short estimate       0.33      0.79
 Band-limited, path at +700         0.95      3.10
+Band-limited, fingers on 0, 1,023  0.91      3.02
 Gaussian, three paths, 40 ppm      0.38      1.40
 =================================  ========  ========
+
+The row of the fingers on bins 0 and 1,023 comes from the runs on commit
+9f325fe.
 
 In slip_gain and slip_gain_repeat (seeds 1 and 2) the model's own error
 was 0.35 to 0.36 rms and 1.24 to 1.32 peak, and each frame slipped five
@@ -652,8 +718,8 @@ same symbol despread from the transmitter's DAC output, and a frame fails
 when its symbol SNR falls more than 3 dB below the 15 dB that 16 chips of
 two samples gain over the per-sample SNR, for per-sample SNRs up to 10 dB.
 All 33 runs of the list passed on the design before pilot 0 was left
-out, and again on commit f1d572e, which holds the three-pilot sum of
-section 5.1. The symbol SNR of
+out, again on commit f1d572e, which holds the three-pilot sum of section
+5.1, and on commit 9f325fe. The symbol SNR of
 three of them against the design before the weights were interpolated,
 both run on the same bench, is given in the following table (seed 1, one
 figure per frame).
@@ -688,9 +754,10 @@ applied to the present testbench and to the design before its neighbour
 search and amplitude multiply were split for timing, with slip_gain
 seed 1. The
 next four were applied to the design before the weights were
-interpolated. The others, except the last two, were applied before the
+interpolated. The others, except the last four, were applied before the
 finger lag of section 3.1 changed, and none of the older ones has been
-repeated since.
+repeated since. The last two were applied to the present design and
+testbench.
 
 ============================================  ================
 Fault                                         Caught by
@@ -725,6 +792,12 @@ combining slot counts modulo 2                back_to_back
 collecting copy dropped while a frame runs    back_to_back
 single finger for an empty set removed        no_pair
 SFD reference left at the floor of the peak   frac_flip
+slip taken against the rate                   slip_hold (repeat at
+                                              block 2, skip at 3)
+finger queue of one slip                      slip_back,
+                                              slip_back_next
+                                              (a_queue_room,
+                                              a_slips_counted)
 ============================================  ================
 
 10 Limitations
@@ -794,3 +867,12 @@ SFD reference left at the floor of the peak   frac_flip
   0.03 sample for 1 ppm over 16 pairs.
 - The loop gains were chosen for a stable second-order loop (poles at
   radius 0.71 and 0.87) and were not tuned against noise.
+- On the band-limited channel with fingers on bins 0 and 1,023, the
+  frames of slip_edges at positive rates of 24 to 70 ppm err by 0.52 to
+  0.91 DAC steps rms, and those at negative rates of 7 to 49 ppm by 0.19
+  to 0.34. The cause of this asymmetry has not been found. It is within
+  the limit of 1.3, and the slip checks of these cases do not depend on
+  it.
+- The queue of three slips per finger is filled to two in slip_back and
+  slip_back_next. Three slips in three adjacent blocks need the rate to
+  turn twice within two blocks, which no test reaches.
