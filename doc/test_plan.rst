@@ -708,39 +708,55 @@ commit flips the antenna port, so the clock in which a commit applies is
 seen on o_ant_sel. Acquisition and SFD detection are seen on o_irq with one
 interrupt cause enabled. Its tests are given in the following table.
 
-====================  ========================================================  ====================
-Test                  Checks                                                    Requirement
-====================  ========================================================  ====================
-ctrl_commit_race      a timed commit due before, at and after the clock of      commit at SFD
-                      acquisition and at the clock of SFD detection: before     detection, one
-                      acquisition it applies when due and the frame carries     generation per frame
-                      the new generation, otherwise it applies after the
-                      frame and the frame carries the old one
-ctrl_wrap             device time wrapping inside a TX frame, inside an RX      time wrapping
-                      frame and across a timed commit                           mid-frame
-ctrl_agc_saturation   at least 100 clipped samples in the first pair, the       AGC saturating on
-                      gain word falls, the frame is delivered with flags 0      the first pair
-ctrl_late             delayed starts in the past and inside the pipeline lead   delayed transmit in
-                      give LATE records, the next frame is on its sample        the past
-ctrl_long_turnaround  1,500 octets at rate code 0 each way with turnaround      longest frame with
-                      delay 0, the reply delivered                              immediate turnaround
-ctrl_abort_states     an abort in every sequencer state that the port can       abort, 333-cycle
-                      reach, with a stalled RX stream, then a good frame 333    re-arm
-                      clocks later
-ctrl_timed_abort      a timed commit across an abort, and due in the abort's    abort against a
-                      clock                                                     timed commit
-ctrl_live             live registers written in a payload: the frame stays      live retune
-                      whole and the next frame shows the change
-ctrl_reset            reset in mid-frame and with a held packet, and an         reset rules
-                      access on every port in the first clock after reset
-ctrl_reconfig_short   ranging rounds with a random commit before every frame    reconfiguration
-                      and all four invariants, a short form of                  target
-                      make target-reconfig
-ctrl_cir_readout      the estimate read whole at N_cir 2, 8 and 64 with N_rep   estimate readout,
-                      at N_cir + 8, then frames with the receiver armed late    single-path
-                      so that an early SFD leaves no folded group, and the      estimate
-                      register rules of the readout (section 6.4)
-====================  ========================================================  ====================
+=====================  ========================================================  ====================
+Test                   Checks                                                    Requirement
+=====================  ========================================================  ====================
+ctrl_commit_race       a timed commit due before, at and after the clock of      commit at SFD
+                       acquisition and at the clock of SFD detection: before     detection, one
+                       acquisition it applies when due and the frame carries     generation per frame
+                       the new generation, otherwise it applies after the
+                       frame and the frame carries the old one
+ctrl_wrap              device time wrapping inside a TX frame, inside an RX      time wrapping
+                       frame and across a timed commit                           mid-frame
+ctrl_agc_saturation    at least 100 clipped samples in the first pair, the       AGC saturating on
+                       gain word falls, the frame is delivered with flags 0      the first pair
+ctrl_late              delayed starts in the past and inside the pipeline lead   delayed transmit in
+                       give LATE records, the next frame is on its sample        the past
+ctrl_long_turnaround   1,500 octets at rate code 0 each way with turnaround      longest frame with
+                       delay 0, the reply delivered                              immediate turnaround
+ctrl_abort_states      an abort in every sequencer state that the port can       abort, 333-cycle
+                       reach, with a stalled RX stream, then a good frame 333    re-arm
+                       clocks later
+ctrl_timed_abort       a timed commit across an abort, and due in the abort's    abort against a
+                       clock                                                     timed commit
+ctrl_live              live registers written in a payload: the frame stays      live retune
+                       whole and the next frame shows the change
+ctrl_reset             reset in mid-frame and with a held packet, and an         reset rules
+                       access on every port in the first clock after reset
+ctrl_reconfig_short    ranging rounds with a random commit before every frame    reconfiguration
+                       and all four invariants, a short form of                  target
+                       make target-reconfig
+ctrl_cir_readout       the estimate read whole at N_cir 2, 8 and 64 with N_rep   estimate readout,
+                       at N_cir + 8, then frames with the receiver armed late    single-path
+                       so that an early SFD leaves no folded group, and the      estimate
+                       register rules of the readout (section 6.4)
+ctrl_listen_edge       a clean frame at 25 dB is acquired in clock q after       listen time-out and
+                       RX_START, as a first run finds on o_irq. The same frame   RX_STOP against an
+                       and noise are then played from reset with q, q - 1 or     acquisition
+                       q - 2 as the last clock in LISTEN, ended by
+                       LISTEN_TIMEOUT and by RX_STOP. With q the frame is
+                       received as in the first run. Otherwise there is no
+                       RX_ACQ, RX_SFD, RX_DONE, count or packet, RX_TIMEOUT is
+                       set by the time-out alone, and o_rf_rx_en is high in
+                       exactly the listening clocks
+ctrl_stop_sfd_timeout  RX_STOP while B shows RX_FRAME on a frame that ends in    RX_STOP in a
+                       an SFD time-out (a 26-pair preamble against N_rep 16,     receive frame
+                       and noise at DET_THRESHOLD 0), in single and continuous
+                       mode: B is idle with o_rf_rx_en low from the clock
+                       after the time-out, which a boundary commit marks on
+                       o_ant_sel, acquires and delivers nothing more and
+                       counts one false alarm
+=====================  ========================================================  ====================
 
 The REARM state lasts one clock and cannot be reached from the register
 port, so no command is tested in it. The end of a receive frame is not

@@ -2128,6 +2128,316 @@ module tb_ctrl;
   endtask
 
   // ===========================================================================
+  // RF receive enable of B, clock by clock
+  // ===========================================================================
+  // Each entry is a clock in which o_rf_rx_en differs from the clock before.
+  longint rx_en_change [$];
+  bit     rx_en_value  [$];
+
+  task automatic rx_en_watch();
+    bit previous;
+    previous = 1'b0;
+    forever begin
+      wait_clock(1);
+      if ((dev_b.rf_rx_en === 1'b1) != previous) begin
+        previous = dev_b.rf_rx_en === 1'b1;
+        rx_en_change.push_back(now(1));
+        rx_en_value.push_back(previous);
+      end
+    end
+  endtask
+
+  function automatic bit rx_en_at(longint x);
+    bit value;
+    value = 1'b0;
+    foreach (rx_en_change[i]) if (rx_en_change[i] <= x) value = rx_en_value[i];
+    return value;
+  endfunction
+
+  // first clock after `from` in which o_rf_rx_en is high, -1 for none
+  function automatic longint rx_en_rise_after(longint from);
+    foreach (rx_en_change[i]) if (rx_en_change[i] > from && rx_en_value[i]) return rx_en_change[i];
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Acquisition at the edge of listening
+  // ===========================================================================
+  // Every run resets both devices in a chosen clock and plays the same clean
+  // frame into B with the same noise from the same clock after reset, so B
+  // acquires in the same clock after RX_START each time. The first run finds
+  // that clock q on o_irq (RX_ACQ alone enabled). The later runs end
+  // listening by LISTEN_TIMEOUT or by RX_STOP so that the last clock in
+  // LISTEN is q, q - 1 or q - 2, and only an acquisition in a listening
+  // clock may start a frame. The runs repeat only while both devices run at
+  // one rate, so the list gives neither device a clock offset.
+  localparam int EDGE_NOISE_CLOCK = 40;
+  localparam int EDGE_ARM_CLOCK   = 2000;
+  localparam int EDGE_TX_CLOCK    = 3000;
+
+  longint unsigned edge_rng_state;
+  bit              edge_rng_spare_valid;
+  real             edge_rng_spare;
+  bit              edge_rng_saved;
+
+  // kind 0 listens without limit, 1 ends listening by LISTEN_TIMEOUT and 2
+  // by RX_STOP, in both cases after clock a + last_rel
+  task automatic edge_run(string label, int kind, longint last_rel, bit expect_frame,
+                          const ref frame_t frame, output longint acq_rel);
+    mub_tb_dac_frame dac;
+    mub_tb_rx_pkt    pkt;
+    longint          base, a, tx;
+    logic [31:0]     irq_status, counts, status;
+    int              first_change;
+    acq_rel = -1;
+
+    // both devices reset from one clock of B, and the noise restarted
+    base = (now(1) / 1000 + 2) * 1000;
+    while (now(1) < base) wait_clock(1);
+    fork
+      reset_device_and_model(0, 8);
+      reset_device_and_model(1, 8);
+    join
+    while (now(1) < base + EDGE_NOISE_CLOCK) wait_clock(1);
+    @(negedge dev_b.clk);
+    if (!edge_rng_saved) begin
+      edge_rng_state       = channel[1].rng.state;
+      edge_rng_spare_valid = channel[1].rng.have_spare;
+      edge_rng_spare       = channel[1].rng.spare;
+      edge_rng_saved       = 1'b1;
+    end else begin
+      channel[1].rng.state      = edge_rng_state;
+      channel[1].rng.have_spare = edge_rng_spare_valid;
+      channel[1].rng.spare      = edge_rng_spare;
+    end
+
+    // settings, then RX_START, TX_START and RX_STOP in their own clocks
+    shadow[1].rx_continuous  = 1'b0;
+    shadow[1].listen_timeout = kind == 1 ? 32'(last_rel) : '0;
+    configure(0, frame.rate, frame.mhr_len, 16, 8);
+    configure(1, frame.rate, frame.mhr_len, 16, 8);
+    set_irq(1, 32'(1) << IRQ_RX_ACQ);
+    src[0].send_octets(frame.octets);
+    first_change = rx_en_change.size();
+    a  = base + EDGE_ARM_CLOCK;
+    tx = base + EDGE_TX_CLOCK;
+    write_exact(1, REG_CMD, 32'(1) << CMD_RX_START, a);
+    write_exact(0, REG_CMD, 32'(1) << CMD_TX_START, tx);
+    expect_tx(0, tx, 1'b0, '0, frame.octets.size(), TXR_SENT);
+    if (kind == 2) write_exact(1, REG_CMD, 32'(1) << CMD_RX_STOP, a + last_rel);
+
+    // A's frame, B's packet if any, then B's registers
+    mon[0].wait_frame(40000, dac);
+    if (dac == null) begin
+      fail($sformatf("%s: A sent no frame", label));
+      return;
+    end
+    check_tx_status(0, dac, 2048 * 24);
+    wait_packet(1, 20000, pkt);
+    wait_clocks(1, 2000);
+    apb[1].read(REG_IRQ_STATUS, irq_status);
+    apb[1].read(REG_RX_COUNTS, counts);
+    apb[1].read(REG_STATUS, status);
+    if (acq_cycle[1].size() > 0) acq_rel = acq_cycle[1][0] - a;
+    note($sformatf("%s: RX_START in clock %0d, last listening clock a + %0d, acquisitions %0d (first a + %0d), IRQ_STATUS %h, RX_COUNTS %h, packet %0b",
+                   label, a, last_rel, acq_cycle[1].size(), acq_rel, irq_status, counts,
+                   pkt != null));
+
+    // listening starts in the clock after RX_START, and B ends idle
+    if (rx_en_change.size() <= first_change || rx_en_change[first_change] != a + 1
+        || !rx_en_value[first_change])
+      fail($sformatf("%s: o_rf_rx_en did not rise in clock a + 1", label));
+    if (rx_en_at(now(1)) || status[2:0] != STATE_IDLE)
+      fail($sformatf("%s: B in state %0d, o_rf_rx_en %b at the end of the run", label,
+                     status[2:0], dev_b.rf_rx_en));
+    if (acq_cycle[1].size() > 1)
+      fail($sformatf("%s: %0d acquisitions, expected at most one", label, acq_cycle[1].size()));
+    if (irq_status[IRQ_RX_HDR_ERR] || count_byte(counts, 1) != 0 || count_byte(counts, 2) != 0
+        || count_byte(counts, 3) != 0)
+      fail($sformatf("%s: IRQ_STATUS %h, RX_COUNTS %h with a header error, false alarm or drop",
+                     label, irq_status, counts));
+
+    if (expect_frame) begin
+      if (acq_cycle[1].size() == 0) fail($sformatf("%s: no acquisition seen", label));
+      if (pkt == null) fail($sformatf("%s: no packet", label));
+      else void'(check_packet(1, pkt, frame, acq_cycle[1].size() > 0 ? acq_cycle[1][0] : -1,
+                              a, now(1), label));
+      if (!irq_status[IRQ_RX_SFD] || !irq_status[IRQ_RX_DONE] || irq_status[IRQ_RX_TIMEOUT])
+        fail($sformatf("%s: IRQ_STATUS %h, expected RX_SFD and RX_DONE without RX_TIMEOUT",
+                       label, irq_status));
+      if (count_byte(counts, 0) != 1)
+        fail($sformatf("%s: RX_COUNTS %h, expected one frame delivered", label, counts));
+      if (rx_en_change.size() != first_change + 2)
+        fail($sformatf("%s: o_rf_rx_en changed %0d times, expected a rise and a fall", label,
+                       rx_en_change.size() - first_change));
+    end else begin
+      if (acq_cycle[1].size() > 0)
+        fail($sformatf("%s: RX_ACQ for an acquisition in clock a + %0d, after listening ended in clock a + %0d",
+                       label, acq_rel, last_rel));
+      if (pkt != null)
+        fail($sformatf("%s: a packet (flags %h, %0d octets) for a frame acquired after listening ended",
+                       label, pkt.flags(), pkt.octets.size()));
+      if (irq_status[IRQ_RX_SFD] || irq_status[IRQ_RX_DONE]
+          || irq_status[IRQ_RX_TIMEOUT] != (kind == 1))
+        fail($sformatf("%s: IRQ_STATUS %h, expected %s", label, irq_status,
+                       kind == 1 ? "RX_TIMEOUT alone" : "no receive event"));
+      if (count_byte(counts, 0) != 0)
+        fail($sformatf("%s: RX_COUNTS %h, expected no frame delivered", label, counts));
+      if (rx_en_change.size() != first_change + 2
+          || rx_en_change[first_change+1] != a + last_rel + 1)
+        fail($sformatf("%s: o_rf_rx_en not high exactly from clock a + 1 to a + %0d", label,
+                       last_rel));
+    end
+    rx_done[1].delete();
+  endtask
+
+  function automatic int count_byte(logic [31:0] counts, int field);
+    return int'(counts[8*field+:8]);
+  endfunction
+
+  task automatic test_listen_edge();
+    frame_t frame;
+    longint q_rel, seen;
+    string  names[3];
+    fork
+      rx_en_watch();
+    join_none
+    make_frame(frame, 3, 2, 20);
+    names = '{"q - 2", "q - 1", "q"};
+
+    edge_run("probe", 0, 0, 1'b1, frame, q_rel);
+    if (q_rel < 0) begin
+      fail("listen edge: the probe run saw no acquisition");
+      return;
+    end
+    note($sformatf("listen edge: B acquires %0d clocks after the access clock of RX_START",
+                   q_rel));
+
+    for (int kind = 1; kind <= 2; kind++) begin
+      for (int offset = -2; offset <= 0; offset++) begin
+        string label;
+        label = $sformatf("%s, last listening clock %s", kind == 1 ? "LISTEN_TIMEOUT" : "RX_STOP",
+                          names[offset+2]);
+        edge_run(label, kind, q_rel + offset, offset == 0, frame, seen);
+        if (offset == 0 && seen != q_rel)
+          fail($sformatf("%s: acquisition in clock a + %0d, the probe's in a + %0d, so the run did not repeat",
+                         label, seen, q_rel));
+        else if (offset == 0) cover_hit(kind == 1 ? "listen_edge_timeout_repeat"
+                                                  : "listen_edge_stop_repeat");
+        if (offset == -1) cover_hit(kind == 1 ? "listen_edge_timeout_after"
+                                              : "listen_edge_stop_after");
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // RX_STOP in a frame that ends in an SFD time-out
+  // ===========================================================================
+  // B is stopped while it shows RX_FRAME on a frame that ends in an SFD
+  // time-out: A's preamble of 26 pairs against B's N_rep of 16, or noise
+  // with DET_THRESHOLD 0. A boundary commit requested after the stop waits
+  // for the frame, so o_ant_sel shows the clock after the time-out, in which
+  // B must be idle. It must then stay idle, with no acquisition and no packet.
+  task automatic stop_case(string label, bit continuous, bit on_noise);
+    frame_t          frame;
+    mub_tb_dac_frame dac;
+    longint          a, stop, marker, applied, start, rise;
+    logic [31:0]     counts_before, counts, irq_status, errors;
+    int              state, polls, first_acq;
+    settle_idle(1);
+    shadow[1].rx_continuous  = continuous;
+    shadow[1].listen_timeout = '0;
+    configure(1, 3, 2, 16, 8);
+    set_irq(1, 32'(1) << IRQ_RX_ACQ);
+    apb[1].write(REG_ERROR, 32'h0000_003F);
+    if (on_noise) apb[1].write(REG_DET_THRESHOLD, 32'h0);
+
+    // the frame or the noise, until B shows RX_FRAME
+    command(1, CMD_RX_START, a);
+    if (!on_noise) begin
+      make_frame(frame, 3, 2, 20);
+      src[0].send_octets(frame.octets);
+      tx_now(0, frame.octets.size(), start);
+    end
+    polls = 0;
+    do begin
+      read_state(1, state);
+      polls++;
+    end while (state != STATE_RX_FRAME && polls < 4000);
+    if (state != STATE_RX_FRAME) begin
+      fail($sformatf("%s: B never showed RX_FRAME", label));
+      return;
+    end
+
+    // the stop, then the commit that marks the frame's end
+    apb[1].read(REG_RX_COUNTS, counts_before);
+    command(1, CMD_RX_STOP, stop);
+    read_state(1, state);
+    if (state != STATE_RX_FRAME)
+      fail($sformatf("%s: B in state %0d after RX_STOP in RX_FRAME, expected the frame to go on",
+                     label, state));
+    first_acq = acq_cycle[1].size();
+    request_commit(1, 1'b0, '0, marker);
+    wait_applied(1, 30000, label);
+    if (pend_valid[1]) return;
+    applied = apply_cycle[1][$];
+    note($sformatf("%s: RX_STOP in clock %0d, frame ended in clock %0d", label, stop, applied - 1));
+
+    // idle from the clock after the time-out on
+    if (!on_noise) begin
+      mon[0].wait_frame(50000, dac);
+      if (dac == null) fail($sformatf("%s: A sent no frame", label));
+      else check_tx_status(0, dac, 2048 * (active[0].n_rep + 8));
+    end
+    wait_clocks(1, on_noise ? 40000 : 20000);
+    if (!rx_en_at(applied - 1))
+      fail($sformatf("%s: o_rf_rx_en low in clock %0d, the last clock of the frame", label,
+                     applied - 1));
+    if (rx_en_at(applied))
+      fail($sformatf("%s: o_rf_rx_en high in clock %0d after the SFD time-out in clock %0d, expected IDLE",
+                     label, applied, applied - 1));
+    rise = rx_en_rise_after(applied);
+    if (rise >= 0)
+      fail($sformatf("%s: o_rf_rx_en high again in clock %0d after the stopped frame", label,
+                     rise));
+    read_state(1, state);
+    if (state != STATE_IDLE)
+      fail($sformatf("%s: B in state %0d after the stopped frame, expected IDLE", label, state));
+    if (acq_cycle[1].size() != first_acq)
+      fail($sformatf("%s: %0d acquisitions after RX_STOP, first in clock %0d", label,
+                     acq_cycle[1].size() - first_acq, acq_cycle[1][first_acq]));
+    if (rx_done[1].size() != 0)
+      fail($sformatf("%s: %0d packets after RX_STOP", label, rx_done[1].size()));
+    rx_done[1].delete();
+    apb[1].read(REG_RX_COUNTS, counts);
+    apb[1].read(REG_IRQ_STATUS, irq_status);
+    apb[1].read(REG_ERROR, errors);
+    note($sformatf("%s: RX_COUNTS %h before the stop, %h after, IRQ_STATUS %h", label, counts_before,
+                   counts, irq_status));
+    if (counts != counts_before + 32'h0001_0000)
+      fail($sformatf("%s: RX_COUNTS %h, expected %h with one false alarm more", label, counts,
+                     counts_before + 32'h0001_0000));
+    if (irq_status[IRQ_RX_SFD] || irq_status[IRQ_RX_DONE] || irq_status[IRQ_RX_HDR_ERR])
+      fail($sformatf("%s: IRQ_STATUS %h after the stopped frame", label, irq_status));
+    if (errors[1]) fail($sformatf("%s: RX_STOP in RX_FRAME set CMD_IGNORED", label));
+    if (on_noise) apb[1].write(REG_DET_THRESHOLD, 32'h0000_0800);
+    apb[1].write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    cover_hit($sformatf("stop_sfd_timeout_%s_%s", on_noise ? "noise" : "preamble",
+                        continuous ? "continuous" : "single"));
+  endtask
+
+  task automatic test_stop_sfd_timeout();
+    fork
+      rx_en_watch();
+    join_none
+    configure(0, 3, 2, 26, 8);
+    stop_case("26-pair preamble, single mode", 1'b0, 1'b0);
+    stop_case("26-pair preamble, continuous mode", 1'b1, 1'b0);
+    stop_case("noise, single mode", 1'b0, 1'b1);
+    stop_case("noise, continuous mode", 1'b1, 1'b1);
+  endtask
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
   initial begin
@@ -2171,6 +2481,8 @@ module tb_ctrl;
       "reset":           test_reset();
       "reconfig":        test_reconfig();
       "cir_readout":     test_cir_readout();
+      "listen_edge":     test_listen_edge();
+      "stop_sfd_timeout": test_stop_sfd_timeout();
       default:           fail($sformatf("unknown test '%s'", test_name));
     endcase
 
