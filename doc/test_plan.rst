@@ -496,6 +496,13 @@ top_aoa_regs                 Reset values, field masks, read-only AoA        Int
                              run, AOA_MODE through the banks, reset ending
                              a run, and on B an AoA register read in the
                              first clock after reset
+top_rx_ts_clean              A to B on one noise-free path, redrawn for      Requirement 3, RX timestamp of   rx_ts_clean_frame
+                             every frame with a delay of 20 to 30 ns and a   the first path
+                             random phase, with B's AGC off and GAIN_MANUAL
+                             at unity gain (about 10 ADC steps): every
+                             frame delivered whole, with its RX timestamp
+                             within half a sample of the arrival of the
+                             path's SFD reference
 ===========================  ==============================================  ===============================  ===========================
 
 The loopback tests run at 10 dB per-sample SNR unless stated otherwise.

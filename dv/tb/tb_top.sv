@@ -1037,6 +1037,8 @@ module tb_top #(
         "rx_drop_header":    test_rx_drop_header();
         "rx_hdr_gap":        test_rx_hdr_gap();
         "rx_short_est":      test_rx_short_est();
+        "rx_drift":          test_rx_drift();
+        "rx_ts_clean":       test_rx_ts_clean();
         default:             fail($sformatf("unknown test '%s'", test_name));
       endcase
     end

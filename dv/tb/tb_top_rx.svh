@@ -1288,3 +1288,138 @@
       if (!reached) fail($sformatf("no frame with %0d pairs taken in %0d tries", taken[t], tries));
     end
   endtask
+
+  // ===========================================================================
+  // Frames at low SNR and a large clock offset
+  // ===========================================================================
+  // Device A sends the +vecs frames in turn, +frames in all, through the
+  // channel to B in continuous mode. Every packet must be whole with the
+  // sent octets or flagged, and a frame may give no more than one. At
+  // -15 dB per sample and 40 ppm the rake's tracked rate is noisy and its
+  // slips come close together, which the rake's own assertions check while
+  // the frames run. Few frames decode there, and a frame that B does not
+  // deliver is counted only, because the requirements judge delivered frames.
+  task automatic test_rx_drift();
+    string        names[$];
+    mub_tb_tx_vec vecs[$];
+    int           frames;
+    int           good;
+    int           flagged;
+    int           missed;
+    logic [31:0]  counts;
+    vec_names(names);
+    foreach (names[i]) vecs.push_back(load_vec(names[i]));
+    if (!$value$plusargs("frames=%d", frames)) frames = vecs.size();
+    mac[1].shadow.rx_continuous = 1'b1;
+    mac[1].shadow.n_cir         = 8;
+    configure(1, 3, 0, 16);
+    mac[1].rx_start();
+    good    = 0;
+    flagged = 0;
+    missed  = 0;
+
+    for (int f = 0; f < frames; f++) begin
+      mub_tb_tx_vec vec;
+      mub_tb_rx_pkt pkt;
+      string        label;
+      vec   = vecs[f % vecs.size()];
+      label = $sformatf("frame %0d (%s)", f + 1, names[f % vecs.size()]);
+      send_and_check(0, vec);
+      wait_rx_packet(20000, pkt);
+      if (pkt == null) begin
+        note($sformatf("%s: not delivered", label));
+        missed++;
+        continue;
+      end
+      if (pkt.flags() == 0) begin
+        rx_check_whole(label, pkt, vec, mac[1].generation, 16'h0);
+        good++;
+      end else begin
+        note($sformatf("%s: delivered with flags %h", label, pkt.flags()));
+        flagged++;
+        cover_hit("rx_drift_flagged");
+      end
+      if (rx_done_b.size() != 0) begin
+        fail($sformatf("%s: %0d further packets from B", label, rx_done_b.size()));
+        rx_done_b.delete();
+      end
+    end
+    apb[1].read(REG_RX_COUNTS, counts);
+    note($sformatf("drift: %0d frames, %0d good, %0d flagged, %0d not delivered, RX_COUNTS %h",
+                   frames, good, flagged, missed, counts));
+    if (good + flagged == 0) fail("drift: B delivered no frame");
+    if (count_field(counts, COUNT_DELIVERED) != good + flagged)
+      fail($sformatf("drift: RX_COUNTS %h for %0d packets", counts, good + flagged));
+    if (good > 0) cover_hit("rx_drift_good");
+  endtask
+
+  // ===========================================================================
+  // Timestamps of a noise-free single path
+  // ===========================================================================
+  // A's frames reach B over one path with no noise, redrawn for every frame
+  // with a delay uniform in 20 to 30 ns and a uniform phase. B's AGC is off
+  // with GAIN_MANUAL at unity gain, so the signal spans about 10 ADC steps.
+  // Every frame must be delivered whole, with the RX timestamp of the path.
+  task automatic test_rx_ts_clean();
+    string        names[$];
+    mub_tb_tx_vec vecs[$];
+    int           frames;
+    int           gain;
+    longint       worst;
+    logic [31:0]  agc_word;
+    vec_names(names);
+    foreach (names[i]) vecs.push_back(load_vec(names[i]));
+    if (!$value$plusargs("frames=%d", frames)) frames = vecs.size();
+    if (!$value$plusargs("gain_manual=%d", gain)) gain = 30;
+    if (channel[1].noise_on) fail("clean timestamp test: the channel to B carries noise");
+    rx_take_channel();
+    rx_source.relay_on = 1'b1;
+    mac[1].shadow.rx_continuous = 1'b1;
+    mac[1].shadow.n_cir         = 8;
+    configure(1, 3, 0, 16);
+    agc_word = 32'(gain) << 24 | 32'h0020_8000;
+    apb[1].write(REG_AGC_CTRL, agc_word);
+    apb[1].read_expect(REG_AGC_CTRL, agc_word);
+    mac[1].rx_start();
+    worst = 0;
+
+    for (int f = 0; f < frames; f++) begin
+      mub_tb_tx_vec vec;
+      mub_tb_rx_pkt pkt;
+      string        label;
+      int           first_log;
+      longint       start;
+      logic [39:0]  expected;
+      longint       error;
+      vec   = vecs[f % vecs.size()];
+      label = $sformatf("frame %0d (%s)", f + 1, names[f % vecs.size()]);
+
+      // a new path while the channel is quiet
+      channel[1].clear_taps();
+      channel[1].add_tap(20.0 + 10.0 * rng.uniform(), 1.0, 2.0 * PI * rng.uniform());
+      note($sformatf("%s: path at %.4f ns, phase %.3f rad", label, channel[1].tap_delay[0],
+                     $atan2(channel[1].tap_im[0], channel[1].tap_re[0])));
+      first_log = rx_source.starts.size();
+      send_and_check(0, vec);
+      if (rx_source.starts.size() <= first_log) begin
+        fail($sformatf("%s: the frame was not relayed", label));
+        continue;
+      end
+      start = rx_source.starts[first_log];
+      wait_rx_packet(20000, pkt);
+      if (pkt == null) begin
+        fail($sformatf("%s: no packet from B", label));
+        continue;
+      end
+      if (dev_b.gain !== 6'(gain)) fail($sformatf("%s: gain word %0d", label, dev_b.gain));
+      rx_check_whole(label, pkt, vec, mac[1].generation, 16'h0);
+
+      // the timestamp against the arrival of the SFD reference
+      rx_check_timestamp(label, pkt, start, vec.sfd_offset);
+      expected = rx_map.time_at(arrival_ns(dev_a, start + vec.sfd_offset, rx_first_path_ns()));
+      error    = time_diff(pkt.timestamp(), expected);
+      if (error > worst || -error > worst) worst = error < 0 ? -error : error;
+      cover_hit("rx_ts_clean_frame");
+    end
+    note($sformatf("clean timestamps: %0d frames, largest error %0d units", frames, worst));
+  endtask
