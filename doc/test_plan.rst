@@ -503,6 +503,14 @@ top_rx_ts_clean              A to B on one noise-free path, redrawn for      Req
                              frame delivered whole, with its RX timestamp
                              within half a sample of the arrival of the
                              path's SFD reference
+top_rx_drift                 A to B on one path at -15 dB per sample with    Rake unit description, section  rx_drift_flagged
+                             the devices 40 ppm apart and carrier ratio      6, one slip at a time
+                             8.0, rate code 3 and 4-octet payloads, 16
+                             frames in continuous mode: every packet whole
+                             with the sent octets or flagged, one packet at
+                             most per frame, RX_COUNTS, and no rake
+                             assertion failing on the close slips that the
+                             noisy tracked rate gives
 ===========================  ==============================================  ===============================  ===========================
 
 The loopback tests run at 10 dB per-sample SNR unless stated otherwise.
@@ -648,6 +656,21 @@ The following items are not yet checked in this list.
 * The generation of a receive frame at its exact start. The check confirms
   only that the trailer's generation was in force at some time during the
   frame.
+
+top_rx_ts_clean allows half a sample between the RX timestamp and the
+path's arrival, as the other top-level timestamp checks do, because the
+interface specification gives the timestamp in 1/64 sample but no accuracy
+for a noise-free path. A frame timed on a sidelobe four samples early
+fails it, while a bias of a few 1/64 sample would pass.
+
+At -15 dB per sample almost no frame of rate code 3 decodes, so
+top_rx_drift checks mostly the flags, the counters and the rake's own
+assertions, and compares payloads only on the rare good frame. A frame
+that B does not deliver there is counted and not failed, because the
+requirements judge delivered frames. The same test over two paths at
+-11.6 dB per sample and 34 ppm is not in the list, because no seed
+brought two slips that close in about 2,700 such frames (two taps of
+exponential decay, and the profile of top_loopback_first_path).
 
 In top_rx_errors, B acquires once on the rest of the frame with a 20-octet
 MAC header, whose eight further header blocks are still on air after
