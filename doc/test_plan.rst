@@ -496,6 +496,21 @@ top_aoa_regs                 Reset values, field masks, read-only AoA        Int
                              run, AOA_MODE through the banks, reset ending
                              a run, and on B an AoA register read in the
                              first clock after reset
+top_rx_ts_clean              A to B on one noise-free path, redrawn for      Requirement 3, RX timestamp of   rx_ts_clean_frame
+                             every frame with a delay of 20 to 30 ns and a   the first path
+                             random phase, with B's AGC off and GAIN_MANUAL
+                             at unity gain (about 10 ADC steps): every
+                             frame delivered whole, with its RX timestamp
+                             within half a sample of the arrival of the
+                             path's SFD reference
+top_rx_drift                 A to B on one path at -15 dB per sample with    Rake unit description, section  rx_drift_flagged
+                             the devices 40 ppm apart and carrier ratio      6, one slip at a time
+                             8.0, rate code 3 and 4-octet payloads, 16
+                             frames in continuous mode: every packet whole
+                             with the sent octets or flagged, one packet at
+                             most per frame, RX_COUNTS, and no rake
+                             assertion failing on the close slips that the
+                             noisy tracked rate gives
 ===========================  ==============================================  ===============================  ===========================
 
 The loopback tests run at 10 dB per-sample SNR unless stated otherwise.
@@ -642,6 +657,21 @@ The following items are not yet checked in this list.
   only that the trailer's generation was in force at some time during the
   frame.
 
+top_rx_ts_clean allows half a sample between the RX timestamp and the
+path's arrival, as the other top-level timestamp checks do, because the
+interface specification gives the timestamp in 1/64 sample but no accuracy
+for a noise-free path. A frame timed on a sidelobe four samples early
+fails it, while a bias of a few 1/64 sample would pass.
+
+At -15 dB per sample almost no frame of rate code 3 decodes, so
+top_rx_drift checks mostly the flags, the counters and the rake's own
+assertions, and compares payloads only on the rare good frame. A frame
+that B does not deliver there is counted and not failed, because the
+requirements judge delivered frames. The same test over two paths at
+-11.6 dB per sample and 34 ppm is not in the list, because no seed
+brought two slips that close in about 2,700 such frames (two taps of
+exponential decay, and the profile of top_loopback_first_path).
+
 In top_rx_errors, B acquires once on the rest of the frame with a 20-octet
 MAC header, whose eight further header blocks are still on air after
 HDR_INVALID, and counts a false alarm. The interface specification allows
@@ -708,39 +738,55 @@ commit flips the antenna port, so the clock in which a commit applies is
 seen on o_ant_sel. Acquisition and SFD detection are seen on o_irq with one
 interrupt cause enabled. Its tests are given in the following table.
 
-====================  ========================================================  ====================
-Test                  Checks                                                    Requirement
-====================  ========================================================  ====================
-ctrl_commit_race      a timed commit due before, at and after the clock of      commit at SFD
-                      acquisition and at the clock of SFD detection: before     detection, one
-                      acquisition it applies when due and the frame carries     generation per frame
-                      the new generation, otherwise it applies after the
-                      frame and the frame carries the old one
-ctrl_wrap             device time wrapping inside a TX frame, inside an RX      time wrapping
-                      frame and across a timed commit                           mid-frame
-ctrl_agc_saturation   at least 100 clipped samples in the first pair, the       AGC saturating on
-                      gain word falls, the frame is delivered with flags 0      the first pair
-ctrl_late             delayed starts in the past and inside the pipeline lead   delayed transmit in
-                      give LATE records, the next frame is on its sample        the past
-ctrl_long_turnaround  1,500 octets at rate code 0 each way with turnaround      longest frame with
-                      delay 0, the reply delivered                              immediate turnaround
-ctrl_abort_states     an abort in every sequencer state that the port can       abort, 333-cycle
-                      reach, with a stalled RX stream, then a good frame 333    re-arm
-                      clocks later
-ctrl_timed_abort      a timed commit across an abort, and due in the abort's    abort against a
-                      clock                                                     timed commit
-ctrl_live             live registers written in a payload: the frame stays      live retune
-                      whole and the next frame shows the change
-ctrl_reset            reset in mid-frame and with a held packet, and an         reset rules
-                      access on every port in the first clock after reset
-ctrl_reconfig_short   ranging rounds with a random commit before every frame    reconfiguration
-                      and all four invariants, a short form of                  target
-                      make target-reconfig
-ctrl_cir_readout      the estimate read whole at N_cir 2, 8 and 64 with N_rep   estimate readout,
-                      at N_cir + 8, then frames with the receiver armed late    single-path
-                      so that an early SFD leaves no folded group, and the      estimate
-                      register rules of the readout (section 6.4)
-====================  ========================================================  ====================
+=====================  ========================================================  ====================
+Test                   Checks                                                    Requirement
+=====================  ========================================================  ====================
+ctrl_commit_race       a timed commit due before, at and after the clock of      commit at SFD
+                       acquisition and at the clock of SFD detection: before     detection, one
+                       acquisition it applies when due and the frame carries     generation per frame
+                       the new generation, otherwise it applies after the
+                       frame and the frame carries the old one
+ctrl_wrap              device time wrapping inside a TX frame, inside an RX      time wrapping
+                       frame and across a timed commit                           mid-frame
+ctrl_agc_saturation    at least 100 clipped samples in the first pair, the       AGC saturating on
+                       gain word falls, the frame is delivered with flags 0      the first pair
+ctrl_late              delayed starts in the past and inside the pipeline lead   delayed transmit in
+                       give LATE records, the next frame is on its sample        the past
+ctrl_long_turnaround   1,500 octets at rate code 0 each way with turnaround      longest frame with
+                       delay 0, the reply delivered                              immediate turnaround
+ctrl_abort_states      an abort in every sequencer state that the port can       abort, 333-cycle
+                       reach, with a stalled RX stream, then a good frame 333    re-arm
+                       clocks later
+ctrl_timed_abort       a timed commit across an abort, and due in the abort's    abort against a
+                       clock                                                     timed commit
+ctrl_live              live registers written in a payload: the frame stays      live retune
+                       whole and the next frame shows the change
+ctrl_reset             reset in mid-frame and with a held packet, and an         reset rules
+                       access on every port in the first clock after reset
+ctrl_reconfig_short    ranging rounds with a random commit before every frame    reconfiguration
+                       and all four invariants, a short form of                  target
+                       make target-reconfig
+ctrl_cir_readout       the estimate read whole at N_cir 2, 8 and 64 with N_rep   estimate readout,
+                       at N_cir + 8, then frames with the receiver armed late    single-path
+                       so that an early SFD leaves no folded group, and the      estimate
+                       register rules of the readout (section 6.4)
+ctrl_listen_edge       a clean frame at 25 dB is acquired in clock q after       listen time-out and
+                       RX_START, as a first run finds on o_irq. The same frame   RX_STOP against an
+                       and noise are then played from reset with q, q - 1 or     acquisition
+                       q - 2 as the last clock in LISTEN, ended by
+                       LISTEN_TIMEOUT and by RX_STOP. With q the frame is
+                       received as in the first run. Otherwise there is no
+                       RX_ACQ, RX_SFD, RX_DONE, count or packet, RX_TIMEOUT is
+                       set by the time-out alone, and o_rf_rx_en is high in
+                       exactly the listening clocks
+ctrl_stop_sfd_timeout  RX_STOP while B shows RX_FRAME on a frame that ends in    RX_STOP in a
+                       an SFD time-out (a 26-pair preamble against N_rep 16,     receive frame
+                       and noise at DET_THRESHOLD 0), in single and continuous
+                       mode: B is idle with o_rf_rx_en low from the clock
+                       after the time-out, which a boundary commit marks on
+                       o_ant_sel, acquires and delivers nothing more and
+                       counts one false alarm
+=====================  ========================================================  ====================
 
 The REARM state lasts one clock and cannot be reached from the register
 port, so no command is tested in it. The end of a receive frame is not
