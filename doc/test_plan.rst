@@ -760,7 +760,11 @@ ctrl_abort_states      an abort in every sequencer state that the port can      
 ctrl_timed_abort       a timed commit across an abort, and due in the abort's    abort against a
                        clock                                                     timed commit
 ctrl_live              live registers written in a payload: the frame stays      live retune
-                       whole and the next frame shows the change
+                       whole and the next frame shows the change. Over a first
+                       path 6 dB below and 10 ns ahead of the strongest,
+                       FP_WINDOW 4 times the next frame on the strongest path
+                       and the reset value times the one after on the first
+                       path, and a higher AGC_TARGET raises the gain word
 ctrl_reset             reset in mid-frame and with a held packet, and an         reset rules
                        access on every port in the first clock after reset
 ctrl_reconfig_short    ranging rounds with a random commit before every frame    reconfiguration

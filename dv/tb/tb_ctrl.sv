@@ -16,6 +16,8 @@ module tb_ctrl;
   localparam int PAIR_CLOCKS   = 683;
   localparam int BLOCK_CLOCKS  = 1366;
   localparam int ESTIMATE_CLKS = 342;
+  localparam int SHORT_WINDOW  = 4;
+  localparam int STRONGEST_MAX = 3 * 64;
 
   // A receive frame ends one estimate window after its last sample has passed
   // the front end. The front end's own latency is not specified, so a commit
@@ -111,6 +113,9 @@ module tb_ctrl;
   // results of the last deliver()
   longint          last_tx_clock;
   int              delayed_on_sample;
+
+  // the estimate's sidelobe check holds for single-path channels only
+  bit              single_path [DEVICES];
 
   // TX status expectations, oldest first
   mub_tb_tx_expect_t tx_expect [DEVICES][$];
@@ -785,7 +790,7 @@ module tb_ctrl;
       else busy_window(rd, sfd_at, last, {what, " (receive)"});
     end else if (rx_acq >= 0) busy_window(rd, rx_acq, rx_acq, {what, " (acquisition)"});
     void'(check_packet(rd, pkt, frame, rx_acq, first, sfd_at, what));
-    if (full_frame(pkt) && pkt.flags() == 0) begin
+    if (full_frame(pkt) && pkt.flags() == 0 && single_path[rd]) begin
       mub_tb_bank_t rx_bank;
       rx_bank = bank_at(rd, rx_acq);
       check_estimate(apb[rd], channel[rd], what, rx_acq >= 0 ? rx_bank.n_cir : -1);
@@ -1524,20 +1529,47 @@ module tb_ctrl;
   // ===========================================================================
   // Live thresholds retuned mid-frame
   // ===========================================================================
+  // weak first path 6 dB below and 10 ns ahead of the strongest
+  function automatic void first_path_channel(int d);
+    real first;
+    first = channel[d].tap_delay[0];
+    channel[d].clear_taps();
+    channel[d].add_tap(first, 0.5, 2.0 * PI * rng.uniform());
+    channel[d].add_tap(first + 10.0, 1.0, 2.0 * PI * rng.uniform());
+    channel[d].normalise();
+    single_path[d] = 1'b0;
+  endfunction
+
   task automatic test_live();
     frame_t       frame;
     mub_tb_rx_pkt pkt;
     longint       rx_acq;
-    int           n_rep, gain_low, gain_high, fp_wide, fp_plain;
+    int           n_rep, gain_low, gain_high, fp_low, fp_high, on_path;
+    real          lead;
     logic [31:0]  fp_word, agc_word;
     n_rep = 16;
     configure(0, 2, 2, n_rep, 8);
     configure(1, 2, 2, n_rep, 8);
     set_irq(1, 32'(1) << IRQ_RX_ACQ);
+    first_path_channel(1);
     gain_low  = -1;
     gain_high = -1;
-    fp_wide   = -1;
-    fp_plain  = -1;
+    on_path   = 0;
+
+    // At 10 dB per sample the first path's pair, at least 0.766 of the peak,
+    // is far over pthr with the reset FP_FACTOR. The peak bin lies 0 to 1
+    // sample after the strongest path's plateau point, so a frame timed on
+    // the first path has an offset of 64 (lead + 0 to 1), with one more sample
+    // each way left for the lag table and the noise. A path's bins fall under
+    // 3 % of its height from 2.5 samples past its plateau point, so a window
+    // of 4 bins holds none of the first path's and the search climbs the
+    // strongest path's edge to bin 127 or 128.
+    lead    = (channel[1].tap_delay[1] - channel[1].tap_delay[0]) / SAMPLE_PERIOD_NS;
+    fp_low  = int'($floor(64.0 * (lead - 1.0)));
+    fp_high = int'($ceil(64.0 * (lead + 2.0)));
+    if (real'(SHORT_WINDOW) >= lead - 3.5)
+      fail($sformatf("live: window of %0d bins reaches a first path %.2f samples ahead",
+                     SHORT_WINDOW, lead));
 
     // frame k carries the settings written during frame k-1
     for (int k = 0; k < 5; k++) begin
@@ -1551,18 +1583,25 @@ module tb_ctrl;
       applied_before = apply_cycle[1].size();
       fork
         begin
+          logic [31:0] info;
+
           // retune in the payload of this frame, for the next one
           while (now(1) < arrive + PAIR_CLOCKS * (n_rep + 10)) wait_clock(1);
+
+          // The search of this frame read its live settings when its estimate
+          // was read out, which CIR_INFO.VALID shows.
+          apb[1].read(REG_CIR_INFO, info);
+          if (!info[24])
+            fail($sformatf("live frame %0d: CIR_INFO %h at the write, estimate not read out",
+                           k, info));
           apb[1].write(REG_DET_THRESHOLD, 32'(rng.range(16'h0400, 16'h1800)));
           case (k)
-            0: fp_word = {17'd0, 7'd32, 8'h01};
-            1: fp_word = {17'd0, 7'd64, 8'h40};
-            2: fp_word = 32'h0000_4040;
+            0:       fp_word = {17'd0, 7'(SHORT_WINDOW), 8'h40};
             default: fp_word = 32'h0000_4040;
           endcase
           case (k)
-            2: agc_word = {2'b00, 6'd32, 2'b00, 6'd32, 8'h20, 7'd0, 1'b1};
-            3: agc_word = {2'b00, 6'd32, 2'b00, 6'd32, 8'hC0, 7'd0, 1'b1};
+            2:       agc_word = {2'b00, 6'd32, 2'b00, 6'd32, 8'h20, 7'd0, 1'b1};
+            3:       agc_word = {2'b00, 6'd32, 2'b00, 6'd32, 8'hC0, 7'd0, 1'b1};
             default: agc_word = 32'h2020_8001;
           endcase
           apb[1].write(REG_FP_CTRL, fp_word);
@@ -1576,25 +1615,26 @@ module tb_ctrl;
       if (apply_cycle[1].size() != applied_before)
         fail($sformatf("live frame %0d: a live write changed the bank", k));
       check_generation(1);
+
+      // first path, with FP_WINDOW 4 in frame 1 only
       if (pkt != null) begin
         note($sformatf("live frame %0d: first-path offset %0d, gain word %0d at acquisition",
                        k, pkt.fp_offset(), acq_gain[1].size() > 0 ? acq_gain[1][$] : -1));
-        if (k == 1) fp_wide = pkt.fp_offset();
-        if (k == 2) fp_plain = pkt.fp_offset();
+        if (k == 1 && pkt.fp_offset() >= STRONGEST_MAX)
+          fail($sformatf("live frame %0d: first-path offset %0d with FP_WINDOW %0d, expected under %0d on the strongest path",
+                         k, pkt.fp_offset(), SHORT_WINDOW, STRONGEST_MAX));
+        else if (k != 1 && (pkt.fp_offset() < fp_low || pkt.fp_offset() > fp_high))
+          fail($sformatf("live frame %0d: first-path offset %0d with FP_WINDOW 64, expected %0d to %0d for a first path %.2f samples ahead",
+                         k, pkt.fp_offset(), fp_low, fp_high, lead));
+        else if (k <= 2) on_path++;
         if (k == 3 && acq_gain[1].size() > 0) gain_low = acq_gain[1][$];
         if (k == 4 && acq_gain[1].size() > 0) gain_high = acq_gain[1][$];
       end
       settle_idle(1);
     end
+    if (on_path == 3) cover_hit("live_fp_window_effect");
 
-    // effects: a threshold far under the noise floor moves the first path to
-    // the window's edge, and a higher AGC target raises the gain
-    if (fp_wide >= 0 && fp_wide < 29 * 64)
-      fail($sformatf("live: first-path offset %0d with factor 1/16 and window 32 bins",
-                     fp_wide));
-    if (fp_plain >= 3 * 64)
-      fail($sformatf("live: first-path offset %0d on a single path with default settings",
-                     fp_plain));
+    // a higher AGC target raises the gain
     if (gain_low >= 0 && gain_high >= 0 && gain_high - gain_low < 4)
       fail($sformatf("live: gain word %0d with AGC target 0x20 and %0d with 0xC0", gain_low,
                      gain_high));
@@ -2442,9 +2482,10 @@ module tb_ctrl;
   // ===========================================================================
   initial begin
     for (int d = 0; d < DEVICES; d++) begin
-      in_reset[d]   = 1'b1;
-      base_cycle[d] = 0;
-      base_time[d]  = '0;
+      in_reset[d]    = 1'b1;
+      single_path[d] = 1'b1;
+      base_cycle[d]  = 0;
+      base_time[d]   = '0;
       reset_model(d);
     end
     start_bench();
