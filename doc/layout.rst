@@ -185,12 +185,16 @@ at mub_rake (with the cell padding of section 2) ended with 36 (11
 shorts, 19 end-of-line, 4 metal spacing and 2 cut spacing faults). In
 both the flow stopped at its final report, whose extraction refuses a
 layout with shorts, so neither has slack figures. The routed netlist of
-mub_rake was still proved equal to its RTL. No second attempt was made
-in the session, and the run of mub_cir was stopped in placement at the
-end of the session. The rows of these three units therefore give the
-layout of commit 9ca036b. That layout was made on two cores from commit
-c4f5989 (RTL tree a9decfe), whose netlists of these units are identical
-byte for byte to those of commit 9ca036b.
+mub_rake was still proved equal to its RTL. The rows of these two units
+therefore give the layout of commit 9ca036b. That layout was made on two
+cores from commit c4f5989 (RTL tree a9decfe), whose netlists of these
+units are identical byte for byte to those of commit 9ca036b.
+
+mub_cir was laid out from commit b7aeed1 (RTL tree eb14a5f) by make
+pnr-cir on two cores (PNR_CORES=2), with no other layout running. Commit
+b7aeed1 differs from e3fdda0 in the RTL only by assertion code of mub_aoa
+that synthesis does not read, so the RTL of mub_cir is that of commit
+e3fdda0.
 
 The RTL of mub_aoa, mub_sts, mub_host and mub_rx changed for the
 angle-of-arrival unit. The own RTL of the other six units did not change
@@ -227,7 +231,7 @@ mub_aoa   e3fdda0  13,588    0       65.03     0           0      167       1
 mub_host  e3fdda0  17,207    0       73.53     0           0      124       1
 mub_rx    e3fdda0  21,581    8       109.32    0           0      194       1
 mub_tx    e3fdda0  42,720    8       122.46    0           0      1,112     1
-mub_cir   9ca036b  55,682    24      180.70    0           0      357       2
+mub_cir   b7aeed1  60,871    24      180.70    0           0      422       2
 mub_fp    e3fdda0  53,816    0       137.08    0           0      327       1
 mub_acq   9ca036b  72,972    20      224.10    0           0      756       2
 mub_sts   e3fdda0  100,982   0       175.81    0           0      309       2
@@ -247,21 +251,21 @@ mub_aoa   e3fdda0  932.3     25.8     1,037.2   14.9     equal         46
 mub_host  e3fdda0  604.9     40.3     884.6     9.6      equal         32
 mub_rx    e3fdda0  1,409.9   39.0     1,589.9   5.2      equal         22
 mub_tx    e3fdda0  691.4     38.3     1,294.0   7.5      equal         42
-mub_cir   9ca036b  1,326.9   36.6     1,723.6   6.8      equal         21
+mub_cir   b7aeed1  1,188.3   10.2     1,664.7   2.8      equal         36
 mub_fp    e3fdda0  1,419.6   38.1     1,758.3   5.6      equal         1,146
 mub_acq   9ca036b  606.6     23.4     1,393.7   4.6      equal         85
 mub_sts   e3fdda0  787.0     42.9     977.0     7.5      equal         525
 mub_rake  9ca036b  111.2     28.7     1,160.4   5.3      equal         152
 ========  =======  ========  =======  ========  =======  ============  =========
 
-The seven units laid out from commit e3fdda0 meet the requirements of
-the release: every net is routed with no router violation, setup and hold
-slack from extracted wires is positive at both corners, and the routed
-netlist is equal to the RTL. The three rows of commit 9ca036b met the same
-requirements on their own netlists, which are not those of commit
-e3fdda0. The flow time is the wall time of the layout flow on a machine
-shared with other jobs (a load average of 7 to 20 during these runs), and
-varies with its load. mub_rake met its figures at the second attempt,
+The seven units laid out from commit e3fdda0 and mub_cir on commit
+b7aeed1 meet the requirements of the release: every net is routed with no
+router violation, setup and hold slack from extracted wires is positive at
+both corners, and the routed netlist is equal to the RTL. The two rows of
+commit 9ca036b met the same requirements on their own netlists, which are
+not those of commit e3fdda0. The flow time is the wall time of the layout
+flow on a machine shared with other jobs (a load average of 7 to 20
+during the runs on commit e3fdda0), and varies with its load. mub_rake met its figures at the second attempt,
 with the cell padding of section 2 (section 7.3).
 
 The worst setup path of mub_rake at the slow corner on commit 9ca036b
@@ -533,14 +537,15 @@ The following are open, each with its reason.
   the margin to its next failure is not known. Whether the port minimum
   delays should count the sending unit's own clock tree is a matter of
   the constraints, which were kept.
-- The hold slack at the fast corner is 4.6 to 14.9 ps. In the layout of
-  mub_acq on commit 9ca036b it is 4.6 ps, below the repair margin of 5 ps
-  that is kept for the extracted wires (section 2).
+- The hold slack at the fast corner is 2.8 to 14.9 ps. In the layouts of
+  mub_cir on commit b7aeed1 (2.8 ps) and mub_acq on commit 9ca036b (4.6
+  ps) it is below the repair margin of 5 ps that is kept for the
+  extracted wires (section 2).
 - mub_acq and mub_rake do not route clean on commit e3fdda0 at the first
   attempt (3 and 36 router violations, section 4), so the release
   requirements are not met for their present netlists. The layouts of
-  mub_cir, mub_acq and mub_rake given in section 4 are those of commit
-  9ca036b, whose netlists differ from those of commit e3fdda0.
+  mub_acq and mub_rake given in section 4 are those of commit 9ca036b,
+  whose netlists differ from those of commit e3fdda0.
 - The start from X of section 6 fails on a netlist whose cell models
   carry an unknown through reconverging logic, with no change of logic.
   It failed in this way on commit 5d31259, and a new synthesis result can
@@ -555,12 +560,10 @@ The following steps were not run:
   (section 1), so the wires between units are not timed, and the unit
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
-* make pnr-cir on commit e3fdda0, which was stopped in placement at the
-  end of the session, and a second attempt at mub_acq and mub_rake
-  (section 4);
-* make pnr as one run, as the units were laid out side by side by make
-  pnr-UNIT from one export of commit e3fdda0, and make pnr-gate was run
-  alone (section 6);
+* a second attempt at mub_acq and mub_rake on commit e3fdda0 (section 4);
+* make pnr as one run, as the units were laid out by make pnr-UNIT from
+  exports of commits e3fdda0 and b7aeed1, and make pnr-gate was run alone
+  (section 6);
 * the layout flow with a second seed on any unit but mub_acq;
 * the deliberate test bugs of section 6 on the netlist of commit e3fdda0;
 * the platform's KLayout DRC deck and any LVS, so the design rules are
