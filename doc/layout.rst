@@ -78,6 +78,9 @@ placement density          0.55             a little under the platform's 0.60,
 macro halo                 2 um on the pin  room for the wires that leave the
                            side only        pins; wider halos routed worse
                                             (section 7)
+M5 keep-out of mub_acq     40 to 200 nm     no V4 on the M5 tracks inside the
+                           inside each pin  macro (section 7.4)
+                           edge
 hold margin                5 ps             room for the extracted wires after
                                             the repair
 router seed (OR_SEED)      1, and 2 for     seed 1 left two violations in
@@ -137,6 +140,14 @@ other edges. The platform's rows stop 2 um short of every macro edge
 (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y), so cells keep that distance
 from the other edges too.
 
+In mub_acq the placement file also sets a routing obstruction on M5 over
+the pin strip of every macro, from 40 to 200 nm inside the pin edge and
+over the macro's height. It closes the M5 tracks that lie over the macro
+next to its pins, where a V4 would put its M4 enclosure against the
+macro's power strap, and keeps 40 nm from a wire on the first track
+outside the edge. The flow removes the obstruction before its final
+report.
+
 The columns of each unit are given in the following table, from left to
 right. The macro names are those of the RAM wrapper (tiles g_row and
 g_col of each array).
@@ -178,23 +189,17 @@ at most four cores, each on one core (PNR_CORES=1) and mub_sts and
 mub_rake on two. Cells are the placed standard cells without fill, tap
 and decap cells, and every die is square.
 
-On commit e3fdda0 the first attempt at mub_acq (router seed 2) ended its
-route with 3 router violations on M4 (a short, a spacing and an
-end-of-line fault) near x = 68.1 um, y = 73.4 um, and the first attempt
-at mub_rake (with the cell padding of section 2) ended with 36 (11
-shorts, 19 end-of-line, 4 metal spacing and 2 cut spacing faults). In
-both the flow stopped at its final report, whose extraction refuses a
-layout with shorts, so neither has slack figures. The routed netlist of
-mub_rake was still proved equal to its RTL. The rows of these two units
-therefore give the layout of commit 9ca036b. That layout was made on two
-cores from commit c4f5989 (RTL tree a9decfe), whose netlists of these
-units are identical byte for byte to those of commit 9ca036b.
+On commit e3fdda0 the first attempts at mub_acq and mub_rake ended their
+route with 3 and 36 router violations (section 7.4). The row of mub_rake
+therefore gives the layout of commit 9ca036b. That layout was made on two
+cores from commit c4f5989 (RTL tree a9decfe), whose netlist of mub_rake
+is identical byte for byte to that of commit 9ca036b.
 
-mub_cir was laid out from commit b7aeed1 (RTL tree eb14a5f) by make
-pnr-cir on two cores (PNR_CORES=2), with no other layout running. Commit
-b7aeed1 differs from e3fdda0 in the RTL only by assertion code of mub_aoa
-that synthesis does not read, so the RTL of mub_cir is that of commit
-e3fdda0.
+mub_cir and mub_acq were laid out from commit b7aeed1 (RTL tree eb14a5f)
+by make pnr-cir and make pnr-acq on two cores (PNR_CORES=2), one at a
+time, mub_acq with the M5 keep-out of section 3. Commit b7aeed1 differs
+from e3fdda0 in the RTL only by assertion code of mub_aoa that synthesis
+does not read, so the RTL of both units is that of commit e3fdda0.
 
 The RTL of mub_aoa, mub_sts, mub_host and mub_rx changed for the
 angle-of-arrival unit. The own RTL of the other six units did not change
@@ -233,7 +238,7 @@ mub_rx    e3fdda0  21,581    8       109.32    0           0      194       1
 mub_tx    e3fdda0  42,720    8       122.46    0           0      1,112     1
 mub_cir   b7aeed1  60,871    24      180.70    0           0      422       2
 mub_fp    e3fdda0  53,816    0       137.08    0           0      327       1
-mub_acq   9ca036b  72,972    20      224.10    0           0      756       2
+mub_acq   b7aeed1  74,814    20      224.10    0           0      480       2
 mub_sts   e3fdda0  100,982   0       175.81    0           0      309       2
 mub_rake  9ca036b  141,189   6       233.34    0           0      1,457     2
 ========  =======  ========  ======  ========  ==========  =====  ========  =====
@@ -253,17 +258,17 @@ mub_rx    e3fdda0  1,409.9   39.0     1,589.9   5.2      equal         22
 mub_tx    e3fdda0  691.4     38.3     1,294.0   7.5      equal         42
 mub_cir   b7aeed1  1,188.3   10.2     1,664.7   2.8      equal         36
 mub_fp    e3fdda0  1,419.6   38.1     1,758.3   5.6      equal         1,146
-mub_acq   9ca036b  606.6     23.4     1,393.7   4.6      equal         85
+mub_acq   b7aeed1  646.7     19.9     1,420.9   3.9      equal         224
 mub_sts   e3fdda0  787.0     42.9     977.0     7.5      equal         525
 mub_rake  9ca036b  111.2     28.7     1,160.4   5.3      equal         152
 ========  =======  ========  =======  ========  =======  ============  =========
 
-The seven units laid out from commit e3fdda0 and mub_cir on commit
-b7aeed1 meet the requirements of the release: every net is routed with no
-router violation, setup and hold slack from extracted wires is positive at
-both corners, and the routed netlist is equal to the RTL. The two rows of
-commit 9ca036b met the same requirements on their own netlists, which are
-not those of commit e3fdda0. The flow time is the wall time of the layout
+The seven units laid out from commit e3fdda0 and the two laid out from
+commit b7aeed1 meet the requirements of the release: every net is routed
+with no router violation, setup and hold slack from extracted wires is
+positive at both corners, and the routed netlist is equal to the RTL. The
+row of commit 9ca036b met the same requirements on its own netlist, which
+is not that of commit e3fdda0. The flow time is the wall time of the layout
 flow on a machine shared with other jobs (a load average of 7 to 20
 during the runs on commit e3fdda0), and varies with its load. mub_rake met its figures at the second attempt,
 with the cell padding of section 2 (section 7.3).
@@ -514,6 +519,58 @@ synthesis closed hold with 23,476 buffers, the repair after global
 routing added 403, and the route ended with no violation. The padding
 applies to mub_rake alone.
 
+7.4 Attempts on the present RTL
+-------------------------------
+
+The attempts at mub_acq and mub_rake on the RTL of commit e3fdda0 are
+given in the following table. Attempt 1 of each unit was made on commit
+e3fdda0 and the others on commit b7aeed1, whose RTL of both units is the
+same (section 4). Every attempt but attempt 3 of mub_acq is a whole run of
+make pnr-UNIT. Attempt 3 of mub_acq routed again in detail from the global
+route of attempt 2, the only step that the router seed acts on.
+
+========  =======  ============================  ==========  ======================
+Unit      Attempt  Setting                       Router      Place
+                                                 violations
+========  =======  ============================  ==========  ======================
+mub_acq   1        section 2 (router seed 2),    3           pin rdata_out[24] of
+                   one core                                  u_metric column 1,
+                                                             row 1
+mub_acq   2        as 1, two cores               3           the same
+mub_acq   3        as 2, router seed 3           3           the same
+mub_acq   4        as 2, M5 keep-out             0           none
+mub_rake  1        section 2 (one site of cell   36          not sorted
+                   padding), two cores
+mub_rake  2        as 1, three cores             36          pin edges of u_store
+                                                             rows 0, 2 and 4, and
+                                                             beside row 2
+========  =======  ============================  ==========  ======================
+
+In attempts 1 to 3 of mub_acq the router entered the pin rdata_out[24]
+(x = 68.05 um, y = 73.40 um) with a V4 on the M5 track 36 nm inside the
+macro edge, because the track outside the edge was taken there by the
+wire of pin rdata_out[21], which rises on M5 past it. The via's M4
+enclosure reached the macro's power strap and its M4 obstruction (a
+short, a spacing and an end-of-line fault). The seed moved other wires
+but not this one, and the router's report gives the place as a pin hemmed
+in by obstructions and supply wires, where violations do not move. With the M5 keep-out of
+section 3 the route of attempt 4 ended with no violation and no open net,
+and the unit met setup and hold at both corners (section 4).
+
+In attempt 2 of mub_rake, 14 of the 36 violations lay at the pin edges
+of u_store rows 0 and 2 (left column), where the router again put a V4 on
+an M5 track inside the macro, 84 nm from its edge. Two were an M5
+end-of-line keep-out between two wires on the first track outside the pin
+edge of row 4. The other 20 lay in the rows 13 to 17 um to the right of
+the pin edge of row 2, at y = 195 to 197 um, where the router found more
+nets than tracks. A square of 20 um around that place held 2,610 placed
+cells, 1,055 of them hold buffers, against 844 to 1,273 in four squares of
+the same size away from the corner. The hold repair had found 3,209
+endpoints below the margin after clock tree synthesis and added 22,422
+buffers, and 544 more after global routing. The hold buffers gather at
+the left ends of the top and bottom edges, beside the 689 pins of
+i_fingers, which lie within 57 um of the left core edge.
+
 8 Known issues
 ==============
 
@@ -538,14 +595,12 @@ The following are open, each with its reason.
   delays should count the sending unit's own clock tree is a matter of
   the constraints, which were kept.
 - The hold slack at the fast corner is 2.8 to 14.9 ps. In the layouts of
-  mub_cir on commit b7aeed1 (2.8 ps) and mub_acq on commit 9ca036b (4.6
-  ps) it is below the repair margin of 5 ps that is kept for the
-  extracted wires (section 2).
-- mub_acq and mub_rake do not route clean on commit e3fdda0 at the first
-  attempt (3 and 36 router violations, section 4), so the release
-  requirements are not met for their present netlists. The layouts of
-  mub_acq and mub_rake given in section 4 are those of commit 9ca036b,
-  whose netlists differ from those of commit e3fdda0.
+  mub_cir (2.8 ps) and mub_acq (3.9 ps) on commit b7aeed1 it is below the
+  repair margin of 5 ps that is kept for the extracted wires (section 2).
+- mub_rake does not route clean on the RTL of commit e3fdda0 (section
+  7.4), so the release requirements are not met for its present netlist.
+  The layout of mub_rake given in section 4 is that of commit 9ca036b,
+  whose netlist differs from that of commit e3fdda0.
 - The start from X of section 6 fails on a netlist whose cell models
   carry an unknown through reconverging logic, with no change of logic.
   It failed in this way on commit 5d31259, and a new synthesis result can
@@ -560,7 +615,6 @@ The following steps were not run:
   (section 1), so the wires between units are not timed, and the unit
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
-* a second attempt at mub_acq and mub_rake on commit e3fdda0 (section 4);
 * make pnr as one run, as the units were laid out by make pnr-UNIT from
   exports of commits e3fdda0 and b7aeed1, and make pnr-gate was run alone
   (section 6);

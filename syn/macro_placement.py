@@ -39,6 +39,14 @@ PIN_HALO = 2000
 SHARED_TIES = set()
 TIE_FANOUT = 16
 
+# Units with an M5 keep-out over the pin strip of each macro, from
+# KEEPOUT_NEAR to KEEPOUT_FAR inside the pin edge. It closes the M5 track
+# 36 nm inside the edge, where a V4 would short the macro's M4 strap, and
+# keeps 40 nm from a wire on the track outside.
+PIN_EDGE_KEEPOUT = {"mub_acq"}
+KEEPOUT_NEAR = 40
+KEEPOUT_FAR = 200
+
 # Gap between the backs of a pair, the least that keeps both pin edges off
 # the M5 tracks
 PAIR_GAP = 56
@@ -248,10 +256,28 @@ def write_unit(unit, placements, core):
         "}",
         "",
     ]
+    if unit in PIN_EDGE_KEEPOUT:
+        lines += KEEPOUT_BLOCK
     if unit in SHARED_TIES:
         lines += TIE_BLOCK
     path.write_text("\n".join(lines))
     return path
+
+
+KEEPOUT_BLOCK = f"""# M5 keep-out over the pin strips
+set m5 [[ord::get_db_tech] findLayer M5]
+foreach {{name x y orient halo}} $unit_macros {{
+  set box [[$block findInst $name] getBBox]
+  if {{$orient eq "R0"}} {{
+    set x0 [expr {{[$box xMin] + [ord::microns_to_dbu {um(KEEPOUT_NEAR)}]}}]
+    set x1 [expr {{[$box xMin] + [ord::microns_to_dbu {um(KEEPOUT_FAR)}]}}]
+  }} else {{
+    set x0 [expr {{[$box xMax] - [ord::microns_to_dbu {um(KEEPOUT_FAR)}]}}]
+    set x1 [expr {{[$box xMax] - [ord::microns_to_dbu {um(KEEPOUT_NEAR)}]}}]
+  }}
+  odb::dbObstruction_create $block $m5 $x0 [$box yMin] $x1 [$box yMax]
+}}
+""".splitlines() + [""]
 
 
 # The floorplan gives every tied macro pin a tie cell of its own, 64 write
