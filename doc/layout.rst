@@ -79,7 +79,7 @@ macro halo                 2 um on the pin  room for the wires that leave the
                            side only        pins; wider halos routed worse
                                             (section 7)
 M5 keep-out of mub_acq     40 to 200 nm     no V4 on the M5 tracks inside the
-                           inside each pin  macro (section 7.4)
+and mub_rake               inside each pin  macro (section 7.4)
                            edge
 hold margin                5 ps             room for the extracted wires after
                                             the repair
@@ -87,8 +87,8 @@ router seed (OR_SEED)      1, and 2 for     seed 1 left two violations in
                            mub_acq          mub_acq on the release RTL
                                             (section 7.2)
 cell padding of mub_rake   1 site on each   the hold buffers crowded the rows
-                           side, global     beside a macro and left the route
-                           and detailed     unfinished (section 7.3)
+                           side in global,  beside a macro and left the route
+                           2 in detailed    unfinished (sections 7.3 and 7.4)
                            placement
 =========================  ===============  ===================================
 
@@ -140,8 +140,8 @@ other edges. The platform's rows stop 2 um short of every macro edge
 (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y), so cells keep that distance
 from the other edges too.
 
-In mub_acq the placement file also sets a routing obstruction on M5 over
-the pin strip of every macro, from 40 to 200 nm inside the pin edge and
+In mub_acq and mub_rake the placement file also sets a routing
+obstruction on M5 over the pin strip of every macro, from 40 to 200 nm inside the pin edge and
 over the macro's height. It closes the M5 tracks that lie over the macro
 next to its pins, where a V4 would put its M4 enclosure against the
 macro's power strap, and keeps 40 nm from a wire on the first track
@@ -182,24 +182,21 @@ mub_rake  left edge                         u_store rows 0 to 2
 4 Results by unit
 =================
 
-The units were laid out from commit e3fdda0 (RTL tree a8ee440), the RTL
-with the angle-of-arrival unit, by make pnr-UNIT in one clone of the
+Seven units were laid out from commit e3fdda0 (RTL tree a8ee440), the
+RTL with the angle-of-arrival unit, by make pnr-UNIT in one clone of the
 repository, from 05:01 UTC on a shared machine. They ran side by side on
-at most four cores, each on one core (PNR_CORES=1) and mub_sts and
-mub_rake on two. Cells are the placed standard cells without fill, tap
+at most four cores, each on one core (PNR_CORES=1) and mub_sts on two. Cells are the placed standard cells without fill, tap
 and decap cells, and every die is square.
 
 On commit e3fdda0 the first attempts at mub_acq and mub_rake ended their
-route with 3 and 36 router violations (section 7.4). The row of mub_rake
-therefore gives the layout of commit 9ca036b. That layout was made on two
-cores from commit c4f5989 (RTL tree a9decfe), whose netlist of mub_rake
-is identical byte for byte to that of commit 9ca036b.
-
-mub_cir and mub_acq were laid out from commit b7aeed1 (RTL tree eb14a5f)
-by make pnr-cir and make pnr-acq on two cores (PNR_CORES=2), one at a
-time, mub_acq with the M5 keep-out of section 3. Commit b7aeed1 differs
-from e3fdda0 in the RTL only by assertion code of mub_aoa that synthesis
-does not read, so the RTL of both units is that of commit e3fdda0.
+route with 3 and 36 router violations (section 7.4). mub_cir, mub_acq and
+mub_rake were then laid out from commit b7aeed1 (RTL tree eb14a5f) by
+make pnr-UNIT, one at a time, mub_cir and mub_acq on two cores
+(PNR_CORES=2) and mub_rake on three, mub_acq and mub_rake with the M5
+keep-out of section 3 and mub_rake with the cell padding of section 2.
+Commit b7aeed1 differs from e3fdda0 in the RTL only by assertion code of
+mub_aoa that synthesis does not read, so the RTL of these units is that
+of commit e3fdda0.
 
 The RTL of mub_aoa, mub_sts, mub_host and mub_rx changed for the
 angle-of-arrival unit. The own RTL of the other six units did not change
@@ -240,7 +237,7 @@ mub_cir   b7aeed1  60,871    24      180.70    0           0      422       2
 mub_fp    e3fdda0  53,816    0       137.08    0           0      327       1
 mub_acq   b7aeed1  74,814    20      224.10    0           0      480       2
 mub_sts   e3fdda0  100,982   0       175.81    0           0      309       2
-mub_rake  9ca036b  141,189   6       233.34    0           0      1,457     2
+mub_rake  b7aeed1  135,594   6       233.34    0           0      1,310     3
 ========  =======  ========  ======  ========  ==========  =====  ========  =====
 
 The worst slack in ps at each corner, from extracted wires with the clock
@@ -260,23 +257,21 @@ mub_cir   b7aeed1  1,188.3   10.2     1,664.7   2.8      equal         36
 mub_fp    e3fdda0  1,419.6   38.1     1,758.3   5.6      equal         1,146
 mub_acq   b7aeed1  646.7     19.9     1,420.9   3.9      equal         224
 mub_sts   e3fdda0  787.0     42.9     977.0     7.5      equal         525
-mub_rake  9ca036b  111.2     28.7     1,160.4   5.3      equal         152
+mub_rake  b7aeed1  10.4      11.0     1,114.5   4.5      equal         254
 ========  =======  ========  =======  ========  =======  ============  =========
 
-The seven units laid out from commit e3fdda0 and the two laid out from
-commit b7aeed1 meet the requirements of the release: every net is routed
+Every unit meets the requirements of the release: every net is routed
 with no router violation, setup and hold slack from extracted wires is
 positive at both corners, and the routed netlist is equal to the RTL. The
-row of commit 9ca036b met the same requirements on its own netlist, which
-is not that of commit e3fdda0. The flow time is the wall time of the layout
-flow on a machine shared with other jobs (a load average of 7 to 20
-during the runs on commit e3fdda0), and varies with its load. mub_rake met its figures at the second attempt,
-with the cell padding of section 2 (section 7.3).
+flow time is the wall time of the layout flow on a machine shared with
+other jobs (a load average of 7 to 24 during these runs), and varies with
+its load. mub_acq and mub_rake met their figures at the fourth attempt on
+this RTL (section 7.4).
 
-The worst setup path of mub_rake at the slow corner on commit 9ca036b
-runs from the input i_rxhdr into end_blocks_r, with 111.2 ps of slack,
-and starts after the input budget of 30% of the period (Mirabilite-UWB
-synthesis and timing, section 3). The worst setup path of mub_sts on
+The worst setup path of mub_rake at the slow corner runs from the input
+i_rxhdr into end_blocks_r, with 10.4 ps of slack (111.2 ps in the layout
+of commit 9ca036b), and starts after the input budget of 30% of the
+period (Mirabilite-UWB synthesis and timing, section 3). The worst setup path of mub_sts on
 commit e3fdda0 runs from the input i_tl to the output o_lag, with 787.0
 ps of slack, and carries the budgets of both ports.
 
@@ -527,24 +522,34 @@ given in the following table. Attempt 1 of each unit was made on commit
 e3fdda0 and the others on commit b7aeed1, whose RTL of both units is the
 same (section 4). Every attempt but attempt 3 of mub_acq is a whole run of
 make pnr-UNIT. Attempt 3 of mub_acq routed again in detail from the global
-route of attempt 2, the only step that the router seed acts on.
+route of attempt 2, the only step that the router seed acts on. Attempts
+3 and 4 of mub_rake gave their padding on the command line
+(PNR_FLOW_VARS), and that of attempt 4 is now set in syn/config.mk.
 
-========  =======  ============================  ==========  ======================
-Unit      Attempt  Setting                       Router      Place
-                                                 violations
-========  =======  ============================  ==========  ======================
-mub_acq   1        section 2 (router seed 2),    3           pin rdata_out[24] of
-                   one core                                  u_metric column 1,
-                                                             row 1
-mub_acq   2        as 1, two cores               3           the same
-mub_acq   3        as 2, router seed 3           3           the same
-mub_acq   4        as 2, M5 keep-out             0           none
-mub_rake  1        section 2 (one site of cell   36          not sorted
-                   padding), two cores
-mub_rake  2        as 1, three cores             36          pin edges of u_store
-                                                             rows 0, 2 and 4, and
-                                                             beside row 2
-========  =======  ============================  ==========  ======================
+========  =======  ==============================  ==========  ====================
+Unit      Attempt  Setting                         Router      Timing
+                                                   violations
+========  =======  ==============================  ==========  ====================
+mub_acq   1        router seed 2, no keep-out,     3           not reported
+                   one core
+mub_acq   2        as 1, two cores                 3           not reported
+mub_acq   3        as 2, router seed 3             3           not reported
+mub_acq   4        as 2, M5 keep-out               0           met
+mub_rake  1        one site of cell padding in     36          not reported
+                   both placements, no keep-out,
+                   two cores
+mub_rake  2        as 1, three cores               36          not reported
+mub_rake  3        as 2, M5 keep-out, two sites    0           hold -0.8 ps at the
+                   of padding in both placements               fast corner
+mub_rake  4        as 2, M5 keep-out, two sites    0           met
+                   of padding in detailed
+                   placement
+========  =======  ==============================  ==========  ====================
+
+A route with shorts gets no timing report, because the extraction of the
+final report refuses it. The routed netlists of attempts 2 and 4 of
+mub_acq and 1 to 4 of mub_rake were proved equal to the RTL, and those of
+the other attempts were not checked.
 
 In attempts 1 to 3 of mub_acq the router entered the pin rdata_out[24]
 (x = 68.05 um, y = 73.40 um) with a V4 on the M5 track 36 nm inside the
@@ -553,9 +558,10 @@ wire of pin rdata_out[21], which rises on M5 past it. The via's M4
 enclosure reached the macro's power strap and its M4 obstruction (a
 short, a spacing and an end-of-line fault). The seed moved other wires
 but not this one, and the router's report gives the place as a pin hemmed
-in by obstructions and supply wires, where violations do not move. With the M5 keep-out of
-section 3 the route of attempt 4 ended with no violation and no open net,
-and the unit met setup and hold at both corners (section 4).
+in by obstructions and supply wires, where violations do not move. With
+the M5 keep-out of section 3 the route of attempt 4 ended with no
+violation and no open net, and the unit met setup and hold at both
+corners (section 4).
 
 In attempt 2 of mub_rake, 14 of the 36 violations lay at the pin edges
 of u_store rows 0 and 2 (left column), where the router again put a V4 on
@@ -570,6 +576,20 @@ endpoints below the margin after clock tree synthesis and added 22,422
 buffers, and 544 more after global routing. The hold buffers gather at
 the left ends of the top and bottom edges, beside the 689 pins of
 i_fingers, which lie within 57 um of the left core edge.
+
+Attempt 3 of mub_rake, with the M5 keep-out and two sites of padding in
+global and detailed placement, routed with no violation. The wider
+global placement raised the hold endpoints after clock tree synthesis to
+3,958, and the repair stopped at its limit of 24,530 buffers. The repair
+after global routing added 3,910 more, and hold at the fast corner still
+missed by 0.8 ps on the path from i_smp[36] into wdata_in of u_store row 5.
+Attempt 4 kept one site of padding in global placement and two in
+detailed placement, which also places the buffers of the hold repair. The
+repair after clock tree synthesis found 3,075 endpoints and closed them
+with 21,314 buffers, the repair after global routing added 1,365, and the
+route ended with no violation and no open net. Both corners were met, with
+4.5 ps of hold slack at the fast corner and 10.4 ps of setup slack at the
+slow corner (section 4).
 
 8 Known issues
 ==============
@@ -587,20 +607,22 @@ The following are open, each with its reason.
   shared tie cells of syn/macro_placement.py (SHARED_TIES) are off and
   their effect on the route was not measured. They were tried on the floorplan of mub_rx
   only (44 tie cells instead of 656).
-- Hold repair adds about 24,000 delay buffers to mub_rake, about a sixth
+- Hold repair adds about 22,700 delay buffers to mub_rake, about a sixth
   of its placed cells, because its input ports keep a minimum delay of 50
   ps against the ideal clock while its own clock tree arrives 440 to 500
-  ps later (section 7.3). The route needed cell padding to close, and
-  the margin to its next failure is not known. Whether the port minimum
-  delays should count the sending unit's own clock tree is a matter of
-  the constraints, which were kept.
+  ps later (section 7.3). The route needed cell padding and the M5
+  keep-out to close, and two sites of padding in global placement already
+  stopped the hold repair at its buffer limit (section 7.4), so the
+  settings leave little room for a larger netlist. Whether the port
+  minimum delays should count the sending unit's own clock tree is a
+  matter of the constraints, which were kept.
+- The setup slack of mub_rake at the slow corner is 10.4 ps, on the path
+  from i_rxhdr into end_blocks_r that starts after the input budget of
+  30% of the period (section 4).
 - The hold slack at the fast corner is 2.8 to 14.9 ps. In the layouts of
-  mub_cir (2.8 ps) and mub_acq (3.9 ps) on commit b7aeed1 it is below the
-  repair margin of 5 ps that is kept for the extracted wires (section 2).
-- mub_rake does not route clean on the RTL of commit e3fdda0 (section
-  7.4), so the release requirements are not met for its present netlist.
-  The layout of mub_rake given in section 4 is that of commit 9ca036b,
-  whose netlist differs from that of commit e3fdda0.
+  mub_cir (2.8 ps), mub_acq (3.9 ps) and mub_rake (4.5 ps) on commit
+  b7aeed1 it is below the repair margin of 5 ps that is kept for the
+  extracted wires (section 2).
 - The start from X of section 6 fails on a netlist whose cell models
   carry an unknown through reconverging logic, with no change of logic.
   It failed in this way on commit 5d31259, and a new synthesis result can

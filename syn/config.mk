@@ -62,11 +62,13 @@ endif
 export PLACE_DENSITY      ?= 0.55
 
 # The hold buffers of mub_rake crowd the rows beside its top left macro, where
-# the router ran out of tracks. One site of padding on each side of every
-# cell spreads them.
+# the router ran out of tracks. Padding spreads them, one site on each side of
+# every cell in global placement and two in detailed placement, which also
+# places the hold buffers. Two sites in global placement as well stopped the
+# hold repair at its buffer limit.
 ifeq ($(DESIGN_NAME),mub_rake)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 2
 endif
 
 # The placement files give each macro a halo of 2 um on its pin side alone.

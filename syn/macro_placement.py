@@ -40,10 +40,10 @@ SHARED_TIES = set()
 TIE_FANOUT = 16
 
 # Units with an M5 keep-out over the pin strip of each macro, from
-# KEEPOUT_NEAR to KEEPOUT_FAR inside the pin edge. It closes the M5 track
-# 36 nm inside the edge, where a V4 would short the macro's M4 strap, and
-# keeps 40 nm from a wire on the track outside.
-PIN_EDGE_KEEPOUT = {"mub_acq"}
+# KEEPOUT_NEAR to KEEPOUT_FAR inside the pin edge. It closes the M5 tracks
+# over the macro next to its pins, where a V4 would short the macro's M4
+# strap, and keeps 40 nm from a wire on the track outside.
+PIN_EDGE_KEEPOUT = {"mub_acq", "mub_rake"}
 KEEPOUT_NEAR = 40
 KEEPOUT_FAR = 200
 

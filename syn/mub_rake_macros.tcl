@@ -41,3 +41,17 @@ foreach inst [$block getInsts] {
     error "macro $name has no place in the placement file"
   }
 }
+
+# M5 keep-out over the pin strips
+set m5 [[ord::get_db_tech] findLayer M5]
+foreach {name x y orient halo} $unit_macros {
+  set box [[$block findInst $name] getBBox]
+  if {$orient eq "R0"} {
+    set x0 [expr {[$box xMin] + [ord::microns_to_dbu 0.040]}]
+    set x1 [expr {[$box xMin] + [ord::microns_to_dbu 0.200]}]
+  } else {
+    set x0 [expr {[$box xMax] - [ord::microns_to_dbu 0.200]}]
+    set x1 [expr {[$box xMax] - [ord::microns_to_dbu 0.040]}]
+  }
+  odb::dbObstruction_create $block $m5 $x0 [$box yMin] $x1 [$box yMax]
+}
