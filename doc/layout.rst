@@ -141,12 +141,12 @@ other edges. The platform's rows stop 2 um short of every macro edge
 from the other edges too.
 
 In mub_acq and mub_rake the placement file also sets a routing
-obstruction on M5 over the pin strip of every macro, from 40 to 200 nm inside the pin edge and
-over the macro's height. It closes the M5 tracks that lie over the macro
-next to its pins, where a V4 would put its M4 enclosure against the
-macro's power strap, and keeps 40 nm from a wire on the first track
-outside the edge. The flow removes the obstruction before its final
-report.
+obstruction on M5 over the pin strip of every macro, from 40 to 200 nm
+inside the pin edge and over the macro's height. It closes the M5 tracks
+that lie over the macro next to its pins, where a V4 would put its M4
+enclosure against the macro's power strap, and keeps 40 nm from a wire
+on the first track outside the edge. The flow removes the obstruction
+before its final report.
 
 The columns of each unit are given in the following table, from left to
 right. The macro names are those of the RAM wrapper (tiles g_row and
@@ -185,8 +185,9 @@ mub_rake  left edge                         u_store rows 0 to 2
 Seven units were laid out from commit e3fdda0 (RTL tree a8ee440), the
 RTL with the angle-of-arrival unit, by make pnr-UNIT in one clone of the
 repository, from 05:01 UTC on a shared machine. They ran side by side on
-at most four cores, each on one core (PNR_CORES=1) and mub_sts on two. Cells are the placed standard cells without fill, tap
-and decap cells, and every die is square.
+at most four cores, each on one core (PNR_CORES=1) and mub_sts on two.
+Cells are the placed standard cells without fill, tap and decap cells,
+and every die is square.
 
 On commit e3fdda0 the first attempts at mub_acq and mub_rake ended their
 route with 3 and 36 router violations (section 7.4). mub_cir, mub_acq and
@@ -271,9 +272,9 @@ this RTL (section 7.4).
 The worst setup path of mub_rake at the slow corner runs from the input
 i_rxhdr into end_blocks_r, with 10.4 ps of slack (111.2 ps in the layout
 of commit 9ca036b), and starts after the input budget of 30% of the
-period (Mirabilite-UWB synthesis and timing, section 3). The worst setup path of mub_sts on
-commit e3fdda0 runs from the input i_tl to the output o_lag, with 787.0
-ps of slack, and carries the budgets of both ports.
+period (Mirabilite-UWB synthesis and timing, section 3). The worst setup
+path of mub_sts on commit e3fdda0 runs from the input i_tl to the output
+o_lag, with 787.0 ps of slack, and carries the budgets of both ports.
 
 5 Equivalence
 =============
