@@ -140,16 +140,23 @@ Scoring                   dv/scripts/ts_score.py --check rms --frames 300
 ========================  =================================================
 
 The results are given in the following table, on the release RTL
-(commits 5ede85d and 82e2a46, runs made 2 in parallel) and on the present
-RTL (commit 8d8f56f, 3 in parallel). On both, all 300 frames were
-delivered with a valid timestamp and every run passed.
+(commits 5ede85d and 82e2a46, runs made 2 in parallel), on commit 8d8f56f
+(3 in parallel, with the same figures on 16b4fbf) and on the present RTL
+of commit 80cc7e8. The run on 80cc7e8 was made on 2026-12-21 from 14:55
+to 15:01 UTC with 3 simulations in parallel. On every commit all 300
+frames were delivered with a valid timestamp and every run passed.
 
 ================  ==========  ==========  ==========
 Commit            Mean        RMS         p95
 ================  ==========  ==========  ==========
 5ede85d, 82e2a46  -1.7 ps     46.3 ps     93.9 ps
 8d8f56f           -0.7 ps     47.1 ps     88.9 ps
+80cc7e8           -0.7 ps     47.1 ps     88.9 ps
 ================  ==========  ==========  ==========
+
+On 80cc7e8 the mean, RMS and p95 are those of 8d8f56f to the digit, so
+no figure of target-ts moved. The timestamps of the two commits were not
+compared frame by frame.
 
 The error is mostly noise. Its mean at fixed clock offsets is given in
 section 3.3.
