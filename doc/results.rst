@@ -170,13 +170,16 @@ each with a random phase and together of unit power. The -15 dB per-sample
 SNR refers to the total received power. The 300 frames are 30 runs of 10
 (seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300.
 They were run one at a time on the release RTL and 3 in parallel on
-8d8f56f. The results are given in the following table.
+8d8f56f and on the present RTL of commit 80cc7e8. The run on 80cc7e8 was
+made on 2026-12-21 from 15:01 to 15:05 UTC. The results are given in the
+following table.
 
 ================  ==========  ==========  ==========  ==================
 Commit            Mean        RMS         p95         Largest error
 ================  ==========  ==========  ==========  ==================
 5ede85d, 82e2a46  -2.0 ps     99.9 ps     210.5 ps    354.7 ps
 8d8f56f           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
+80cc7e8           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
 ================  ==========  ==========  ==========  ==================
 
 Every frame was delivered and timed on its first path, on both RTLs. A
@@ -188,7 +191,12 @@ at -8 to -17 ppm) had one frame each with a SHORT_EST flag, an SFD found
 early, which the testbench counts as an error, so the make target
 reported failed runs. On 8d8f56f two runs failed in the same way, seed
 2006 (frame 9, B at -18.2 ppm) and seed 2021 (frame 8, B at -16.6 ppm).
-These frames still had a valid timestamp and are scored. The flag comes
+These frames still had a valid timestamp and are scored. On 80cc7e8 the
+same two runs failed in the same way (seed 2006, frame 9, and seed 2021,
+frame 8, each with ERROR SHORT_EST flag from the testbench), so make
+target-ts-multipath still ends with two failed runs, while its p95 of
+206.0 ps meets the limit. Every figure of the table is that of 8d8f56f,
+and the largest error is again that of seed 2018, frame 6. The flag comes
 from the estimate, which the first-path unit
 does not drive, and the same seeds ran without it on commit 69a2849
 (mean +2.0 ps, RMS 95.5 ps, p95 185.5 ps, largest error 354.7 ps). The first-path search passes two
