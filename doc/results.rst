@@ -182,7 +182,7 @@ Commit            Mean        RMS         p95         Largest error
 80cc7e8           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
 ================  ==========  ==========  ==========  ==================
 
-Every frame was delivered and timed on its first path, on both RTLs. A
+Every frame was delivered and timed on its first path, on every commit. A
 frame timed on the strongest path would be about 10 ns late, and the
 largest error on 8d8f56f was 398.6 ps early (seed 2018, frame 6). The RMS
 error is given for comparison only, because the limit of this profile is
@@ -196,14 +196,16 @@ same two runs failed in the same way (seed 2006, frame 9, and seed 2021,
 frame 8, each with ERROR SHORT_EST flag from the testbench), so make
 target-ts-multipath still ends with two failed runs, while its p95 of
 206.0 ps meets the limit. Every figure of the table is that of 8d8f56f,
-and the largest error is again that of seed 2018, frame 6. The flag comes
-from the estimate, which the first-path unit
-does not drive, and the same seeds ran without it on commit 69a2849
-(mean +2.0 ps, RMS 95.5 ps, p95 185.5 ps, largest error 354.7 ps). The first-path search passes two
-adjacent bins when their sum exceeds 2.25 times the threshold (first-path
-unit description, section 2), which finds a first path that sits just
-under the threshold in one of its two bins. Before that rule 2 of 300
-frames were timed on the strongest path, 10 ns late.
+and the largest error is again that of seed 2018, frame 6.
+
+The SHORT_EST flag comes from the estimate, which the first-path unit does
+not drive, and the same seeds ran without it on commit 69a2849 (mean
++2.0 ps, RMS 95.5 ps, p95 185.5 ps, largest error 354.7 ps). The
+first-path search passes two adjacent bins when their sum exceeds 2.25
+times the threshold (first-path unit description, section 2), which finds
+a first path that sits just under the threshold in one of its two bins.
+Before that rule 2 of 300 frames were timed on the strongest path, 10 ns
+late.
 
 3.3 Fixed clock offsets
 -----------------------
