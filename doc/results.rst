@@ -216,9 +216,10 @@ clock offsets, with the conditions of section 3.1 otherwise. Each pair is
 channel and noise sequences. Each pair is scored alone with ts_score.py
 --check rms --frames 100, which also prints the standard error of the
 mean. The results are given in the following table, on commit 69a2849
-(the first-path unit before the changes below), on commit 5ede85d and on
-the present RTL of commit 8d8f56f. The runs were made 2 in parallel, and
-3 in parallel on 8d8f56f.
+(the first-path unit before the changes below), on commit 5ede85d, on
+commit 8d8f56f and on the present RTL of commit 80cc7e8. The runs were
+made 2 in parallel, and 3 in parallel on 8d8f56f and 80cc7e8. The run on
+80cc7e8 was made on 2026-12-21 from 15:05 to 15:10 UTC.
 
 ============  =======  =================  ========  ========  ===========================
 A, B (ppm)    Commit   Mean (standard     RMS       p95       Runs failed
@@ -235,6 +236,10 @@ A, B (ppm)    Commit   Mean (standard     RMS       p95       Runs failed
 0, 0          8d8f56f  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
                                                               frame 1 (99 frames)
 +20, -20      8d8f56f  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
+-20, +20      80cc7e8  +9.2 (4.5) ps      45.8 ps   87.2 ps   none
+0, 0          80cc7e8  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
+                                                              frame 1 (99 frames)
++20, -20      80cc7e8  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
 ============  =======  =================  ========  ========  ===========================
 
 On 69a2849 one frame at +20, -20 ppm (seed 4010, frame 5) was timed about
@@ -280,6 +285,13 @@ The other figures of that pair differ from those of 82e2a46, so its
 frames are not all the same (section 2). The outer pairs' means differ by
 10.7 ps, about 1.5 times the standard error of the difference, and the
 RMS at the outer pairs stays within about 7 ps of that at 0 ppm.
+
+On 80cc7e8 every figure of the three pairs is that of 8d8f56f, and the
+same frame is lost. The testbench printed ERROR frame 1: no packet from B
+(state 4, RX counts 00010000) for seed 4008 at 0, 0 ppm, so make
+target-ts-offset still fails on 99 frames at that pair, while the outer
+pairs pass and the largest RMS error of the three is 52.1 ps. No frame
+carried SHORT_EST.
 
 4 Bit error rate
 ================
