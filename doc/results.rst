@@ -863,25 +863,28 @@ Clock offsets             A +10 ppm, B -10 ppm
 7.2 Results
 -----------
 
-The run was made on 2026-12-21 from 03:12 to 03:18 UTC on the clone of
-section 2 (commit 8d8f56f), with 3 simulations in parallel, and took
-348 s. All 12 runs passed. The results are given in the following table,
-with the release RTL (commit 70d2620) for comparison, where the count of
-commits inside a frame was not recorded.
+The run on the present RTL was made on 2026-12-21 from 15:10 to 15:19 UTC
+on commit 80cc7e8, with 3 simulations in parallel on a machine shared with
+other runs, and took 551 s. All 12 runs passed. The results are given in
+the following table, with those of commit 8d8f56f (run from 03:12 to
+03:18 UTC, 348 s, the same figures on 16b4fbf) and of the release RTL
+(commit 70d2620), where the count of commits inside a frame was not
+recorded.
 
-==========================================  ===========  ===========
-Figure                                      70d2620      8d8f56f
-==========================================  ===========  ===========
-Frames delivered good                       1,008        1,008
-Delayed starts on their programmed sample   1,008        1,008
-Frames after an abort, received good        151 of 151   151 of 151
-Timed commits due inside a frame            -            211
-Frames that mixed generations               0            0
-==========================================  ===========  ===========
+==========================================  ===========  ===========  ===========
+Figure                                      70d2620      8d8f56f      80cc7e8
+==========================================  ===========  ===========  ===========
+Frames delivered good                       1,008        1,008        1,008
+Delayed starts on their programmed sample   1,008        1,008        1,008
+Frames after an abort, received good        151 of 151   151 of 151   151 of 151
+Timed commits due inside a frame            -            211          211
+Frames that mixed generations               0            0            0
+==========================================  ===========  ===========  ===========
 
-On 8d8f56f every frame was delivered with flags 0 and its payload intact,
-each frame that arrived at the re-arm limit after an abort was received,
-and the testbench counted no generation or commit-rule error.
+On 80cc7e8, as on 8d8f56f, every frame was delivered with flags 0 and its
+payload intact, each frame that arrived at the re-arm limit after an
+abort was received, and the testbench counted no generation or
+commit-rule error. No figure moved.
 
 8 Angle of arrival
 ==================
