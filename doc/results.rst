@@ -486,59 +486,63 @@ Scoring                   dv/scripts/ber_compare.py --conditions
                           qpsk:20:-20,16qam:20:-20,qpsk:-20:20
 ========================  =================================================
 
-The run (make target-ber-offset) was made from 23:26 to 23:55 UTC on a
-clone of commit 2f53331 (rtl tree 56aa810), with 3 simulations and then 3
-float decodes in parallel on a machine shared with other runs. All 52
-runs passed, every frame of both receivers was delivered with a good
-header, and the amplifier gain was still from the first estimate pair to
-the end of every frame. The float receiver's counts were those of the
-run on the frozen RTL (commit 70d2620, rtl tree 5dbc5c1, from 20:00 to
-20:44 UTC) at every point. It found the drift between the devices within
-0.1 ppm of 40 ppm on every frame. The points are given in the following
-table, with the RTL errors of the frozen RTL for comparison. The last
-column is the float receiver on the same samples with the noise raised by
-0.5 dB.
+The run on the present RTL (make target-ber-offset) was made on
+2026-12-21 from 15:19 to 15:45 UTC on commit 80cc7e8, with 3 simulations
+and then 3 float decodes in parallel on a machine shared with other runs.
+All 52 runs passed, every frame of both receivers was delivered with a
+good header, and the amplifier gain was still from the first estimate
+pair to the end of every frame. The float receiver found the drift
+between the devices within 0.1 ppm of 40 ppm on every frame. The points
+are given in the following table, with the RTL errors of commit 2f53331
+(rtl tree 56aa810, run from 23:26 to 23:55 UTC) and of the frozen RTL
+(commit 70d2620, rtl tree 5dbc5c1, run from 20:00 to 20:44 UTC) for
+comparison. The float receiver's counts were the same on the three
+commits at every point. The last column is the float receiver on the
+same samples with the noise raised by 0.5 dB.
 
-=======  =======  ======  ======  ========  ========  ======  ========  ==============
-A, B     Mapping  Eb/N0   RTL     RTL BER   RTL       Float   Float     Float errors,
-(ppm)                     errors            errors,   errors  BER       noise +0.5 dB
-                                            70d2620
-=======  =======  ======  ======  ========  ========  ======  ========  ==============
-+20,-20  QPSK     7.5     1,075   2.80e-3   1,040     966     2.52e-3   1,592
-+20,-20  QPSK     8.0     635     1.65e-3   601       537     1.40e-3   898
-+20,-20  QPSK     8.5     348     9.06e-4   329       294     7.66e-4   520
-+20,-20  QPSK     9.0     201     5.23e-4   181       160     4.17e-4   319
-+20,-20  16-QAM   11.5    971     2.53e-3   951       845     2.20e-3   1,312
-+20,-20  16-QAM   12.0    639     1.66e-3   631       537     1.40e-3   795
-+20,-20  16-QAM   12.5    373     9.71e-4   341       311     8.10e-4   496
-+20,-20  16-QAM   13.0    279     7.27e-4   264       245     6.38e-4   371
-+20,-20  16-QAM   13.5    131     3.41e-4   118       95      2.47e-4   179
--20,+20  QPSK     7.5     1,005   2.62e-3   969       892     2.32e-3   1,492
--20,+20  QPSK     8.0     565     1.47e-3   554       491     1.28e-3   835
--20,+20  QPSK     8.5     347     9.04e-4   323       304     7.92e-4   511
--20,+20  QPSK     9.0     176     4.58e-4   162       149     3.88e-4   282
-=======  =======  ======  ======  ========  ========  ======  ========  ==============
+=======  =======  ======  ======  ========  ========  ========  ======  ========  ==============
+A, B     Mapping  Eb/N0   RTL     RTL BER   RTL       RTL       Float   Float     Float errors,
+(ppm)                     errors            errors,   errors,   errors  BER       noise +0.5 dB
+                                            2f53331   70d2620
+=======  =======  ======  ======  ========  ========  ========  ======  ========  ==============
++20,-20  QPSK     7.5     1,075   2.80e-3   1,075     1,040     966     2.52e-3   1,592
++20,-20  QPSK     8.0     635     1.65e-3   635       601       537     1.40e-3   898
++20,-20  QPSK     8.5     348     9.06e-4   348       329       294     7.66e-4   520
++20,-20  QPSK     9.0     201     5.23e-4   201       181       160     4.17e-4   319
++20,-20  16-QAM   11.5    971     2.53e-3   971       951       845     2.20e-3   1,312
++20,-20  16-QAM   12.0    639     1.66e-3   639       631       537     1.40e-3   795
++20,-20  16-QAM   12.5    373     9.71e-4   373       341       311     8.10e-4   496
++20,-20  16-QAM   13.0    279     7.27e-4   279       264       245     6.38e-4   371
++20,-20  16-QAM   13.5    131     3.41e-4   131       118       95      2.47e-4   179
+-20,+20  QPSK     7.5     1,005   2.62e-3   1,005     969       892     2.32e-3   1,492
+-20,+20  QPSK     8.0     565     1.47e-3   565       554       491     1.28e-3   835
+-20,+20  QPSK     8.5     347     9.04e-4   347       323       304     7.92e-4   511
+-20,+20  QPSK     9.0     176     4.58e-4   176       162       149     3.88e-4   282
+=======  =======  ======  ======  ========  ========  ========  ======  ========  ==============
 
 The points at a BER of 1e-3 and the outcome are given in the following
-table.
+table, with the RTL loss of commit 2f53331 for comparison.
 
-=======  =======  ========  ========  ==========  ===================  ===
-A, B     Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
-(ppm)
-=======  =======  ========  ========  ==========  ===================  ===
-+20,-20  QPSK     8.28 dB   8.42 dB   +0.14 dB    +0.10 to +0.19 dB    yes
-+20,-20  16-QAM   12.31 dB  12.47 dB  +0.17 dB    +0.11 to +0.25 dB    yes
--20,+20  QPSK     8.26 dB   8.40 dB   +0.14 dB    +0.09 to +0.22 dB    yes
-=======  =======  ========  ========  ==========  ===================  ===
+=======  =======  ========  ========  ==========  ===================  ==========  ===
+A, B     Mapping  Float     RTL       RTL loss    5 to 95 % interval   RTL loss,   Met
+(ppm)                                                                  2f53331
+=======  =======  ========  ========  ==========  ===================  ==========  ===
++20,-20  QPSK     8.28 dB   8.42 dB   +0.14 dB    +0.10 to +0.19 dB    +0.14 dB    yes
++20,-20  16-QAM   12.31 dB  12.47 dB  +0.17 dB    +0.11 to +0.25 dB    +0.17 dB    yes
+-20,+20  QPSK     8.26 dB   8.40 dB   +0.14 dB    +0.09 to +0.22 dB    +0.14 dB    yes
+=======  =======  ========  ========  ==========  ===================  ==========  ===
 
 All three rows meet the target, and at every point the RTL made fewer bit
-errors than the float receiver with the noise raised by 0.5 dB. On the
-frozen RTL the losses were +0.09, +0.10 and +0.08 dB. The three-pilot sum
-raised the RTL's errors at every point, by 1 to 11 %, and the losses by
-0.05 to 0.07 dB. The float receiver's crossings lie within 0.15 dB of its
-0 ppm crossings of section 4.3, so its drift tracking costs it no
-measurable loss. 416 frames were decoded by each receiver, 32 per point,
-which puts 200 to 1,000 bit errors into the points around 1e-3.
+errors than the float receiver with the noise raised by 0.5 dB. On
+80cc7e8 the RTL made exactly the bit errors of 2f53331 at all 13 points,
+so no figure moved. The bit errors of the two commits were compared per
+point, not frame by frame. On the frozen RTL the losses were +0.09, +0.10
+and +0.08 dB. The three-pilot sum of 2f53331 raised the RTL's errors at
+every point, by 1 to 11 %, and the losses by 0.05 to 0.07 dB. The float
+receiver's crossings lie within 0.15 dB of its 0 ppm crossings of section
+4.3, so its drift tracking costs it no measurable loss. 416 frames were
+decoded by each receiver, 32 per point, which puts 200 to 1,000 bit
+errors into the points around 1e-3.
 
 4.5 Short runs
 --------------
