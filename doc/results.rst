@@ -407,59 +407,63 @@ and the unwrapped carrier within 2e-5 radian per sample.
 4.3 Results
 -----------
 
-The run (make target-ber) was made from 22:51 to 23:26 UTC on a clone of
-commit 2f53331 (rtl tree 56aa810), whose rake takes its pilot sum from
-pilots 4, 8 and 12 (rake unit description, section 5.1), with 3
-simulations and then 3 float decodes in parallel on a machine shared with
-other runs. All 72 runs passed, and every frame of both receivers was
-delivered with a good header. The amplifier gain was still from the first
-estimate pair to the end of every frame. The points are given in the
-following table, with the RTL errors of the frozen RTL (commit 70d2620,
-rtl tree 5dbc5c1, run from 20:09 to 20:41 UTC) for comparison. The float
-receiver's counts were those of that run at every point. The last column
-is the float receiver on the same samples with the noise raised by
-0.5 dB.
+The run on the present RTL (make target-ber) was made on 2026-12-21 from
+15:45 to 16:21 UTC on commit 80cc7e8, with 3 simulations and then 3 float
+decodes in parallel on a machine shared with other runs. All 72 runs
+passed, and every frame of both receivers was delivered with a good
+header. The amplifier gain was still from the first estimate pair to the
+end of every frame. The points are given in the following table, with the
+RTL errors of commit 2f53331 (rtl tree 56aa810, whose rake takes its
+pilot sum from pilots 4, 8 and 12, rake unit description, section 5.1,
+run from 22:51 to 23:26 UTC) and of the frozen RTL (commit 70d2620, rtl
+tree 5dbc5c1, run from 20:09 to 20:41 UTC) for comparison. The float
+receiver's counts were the same on the three commits at every point. The
+last column is the float receiver on the same samples with the noise
+raised by 0.5 dB.
 
-=======  ======  ======  ========  ========  ======  ========  ==============
-Mapping  Eb/N0   RTL     RTL BER   RTL       Float   Float     Float errors,
-                 errors            errors,   errors  BER       noise +0.5 dB
-                                   70d2620
-=======  ======  ======  ========  ========  ======  ========  ==============
-QPSK     6.5     3,637   6.31e-3   3,549     3,446   5.98e-3   5,174
-QPSK     7.0     2,315   4.02e-3   2,245     2,218   3.85e-3   3,313
-QPSK     7.5     1,471   2.55e-3   1,416     1,385   2.40e-3   2,219
-QPSK     8.0     841     1.46e-3   780       803     1.39e-3   1,350
-QPSK     8.5     464     8.06e-4   448       429     7.45e-4   782
-QPSK     9.0     268     4.65e-4   268       271     4.70e-4   490
-16-QAM   10.5    3,288   5.71e-3   3,242     3,008   5.22e-3   4,175
-16-QAM   11.0    2,179   3.78e-3   2,140     1,990   3.45e-3   2,974
-16-QAM   11.5    1,449   2.52e-3   1,421     1,313   2.28e-3   2,011
-16-QAM   12.0    843     1.46e-3   858       763     1.32e-3   1,277
-16-QAM   12.5    685     1.19e-3   664       606     1.05e-3   878
-16-QAM   13.0    326     5.66e-4   332       292     5.07e-4   503
-=======  ======  ======  ========  ========  ======  ========  ==============
+=======  ======  ======  ========  ========  ========  ======  ========  ==============
+Mapping  Eb/N0   RTL     RTL BER   RTL       RTL       Float   Float     Float errors,
+                 errors            errors,   errors,   errors  BER       noise +0.5 dB
+                                   2f53331   70d2620
+=======  ======  ======  ========  ========  ========  ======  ========  ==============
+QPSK     6.5     3,637   6.31e-3   3,637     3,549     3,446   5.98e-3   5,174
+QPSK     7.0     2,315   4.02e-3   2,315     2,245     2,218   3.85e-3   3,313
+QPSK     7.5     1,471   2.55e-3   1,471     1,416     1,385   2.40e-3   2,219
+QPSK     8.0     841     1.46e-3   841       780       803     1.39e-3   1,350
+QPSK     8.5     464     8.06e-4   464       448       429     7.45e-4   782
+QPSK     9.0     268     4.65e-4   268       268       271     4.70e-4   490
+16-QAM   10.5    3,288   5.71e-3   3,288     3,242     3,008   5.22e-3   4,175
+16-QAM   11.0    2,179   3.78e-3   2,179     2,140     1,990   3.45e-3   2,974
+16-QAM   11.5    1,449   2.52e-3   1,449     1,421     1,313   2.28e-3   2,011
+16-QAM   12.0    843     1.46e-3   843       858       763     1.32e-3   1,277
+16-QAM   12.5    685     1.19e-3   685       664       606     1.05e-3   878
+16-QAM   13.0    326     5.66e-4   326       332       292     5.07e-4   503
+=======  ======  ======  ========  ========  ========  ======  ========  ==============
 
 The points at a BER of 1e-3 and the outcome are given in the following
-table.
+table, with the RTL loss of commit 2f53331 for comparison.
 
-=======  ========  ========  ==========  ===================  ===
-Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
-=======  ========  ========  ==========  ===================  ===
-QPSK     8.26 dB   8.32 dB   +0.05 dB    +0.03 to +0.08 dB    yes
-16-QAM   12.53 dB  12.62 dB  +0.08 dB    +0.06 to +0.12 dB    yes
-=======  ========  ========  ==========  ===================  ===
+=======  ========  ========  ==========  ===================  ==========  ===
+Mapping  Float     RTL       RTL loss    5 to 95 % interval   RTL loss,   Met
+                                                              2f53331
+=======  ========  ========  ==========  ===================  ==========  ===
+QPSK     8.26 dB   8.32 dB   +0.05 dB    +0.03 to +0.08 dB    +0.05 dB    yes
+16-QAM   12.53 dB  12.62 dB  +0.08 dB    +0.06 to +0.12 dB    +0.08 dB    yes
+=======  ========  ========  ==========  ===================  ==========  ===
 
-Both mappings meet the target. At every point the RTL also made fewer bit
-errors than the float receiver with the noise raised by 0.5 dB. On the
-frozen RTL the losses were +0.01 dB (QPSK) and +0.07 dB (16-QAM), with
-intervals of -0.02 to +0.03 dB and +0.04 to +0.10 dB. With the three-pilot sum
-the RTL made up to 8 % more errors at the QPSK points and up to 3 % more
-at the 16-QAM points, where two points also had fewer. The 16-QAM
-curves of both receivers flatten between 12 and 12.5 dB, so its
-interpolated points depend more on the point spacing than the QPSK ones.
-An earlier run on the working tree at commit 90adc78, with the float
-receiver before its carrier unwrapping and drift steps, gave +0.00 dB
-(QPSK) and +0.11 dB (16-QAM) on the same seeds.
+On 80cc7e8 the RTL made exactly the bit errors of 2f53331 at all 12
+points, so no figure moved. The bit errors of the two commits were
+compared per point, not frame by frame. Both mappings meet the target, and
+at every point the RTL also made fewer bit errors than the float receiver
+with the noise raised by 0.5 dB. On the frozen RTL the losses were +0.01
+dB (QPSK) and +0.07 dB (16-QAM), with intervals of -0.02 to +0.03 dB and
++0.04 to +0.10 dB. With the three-pilot sum the RTL made up to 8 % more
+errors at the QPSK points and up to 3 % more at the 16-QAM points, where
+two points also had fewer. The 16-QAM curves of both receivers flatten
+between 12 and 12.5 dB, so its interpolated points depend more on the
+point spacing than the QPSK ones. An earlier run on the working tree at
+commit 90adc78, with the float receiver before its carrier unwrapping and
+drift steps, gave +0.00 dB (QPSK) and +0.11 dB (16-QAM) on the same seeds.
 
 4.4 Results at the clock-offset limit
 -------------------------------------
