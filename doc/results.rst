@@ -785,8 +785,10 @@ lies more than one sample ahead of or behind the true time.
 
 The points were measured on commit 4505a55, whose correlator takes the
 energy reference as the larger parity sum of the STS unit description,
-section 4.1, with 10 runs of 10 frames each on seeds 3001 to 3610. The
-results are given in the following table. STS_DIFF is given in 1/64 sample
+section 4.1, and again on the present RTL of commit 80cc7e8, on
+2026-12-21 from 16:21 to 16:32 UTC with three simulations at a time,
+each with 10 runs of 10 frames on seeds 3001 to 3610. Both commits gave
+every figure of the following table, digit for digit, so none moved. STS_DIFF is given in 1/64 sample
 (15.65 ps) over the frames with an STS path, and p95 is the 95th
 percentile of its magnitude. The requirements set no target for these
 figures.
@@ -817,8 +819,12 @@ segment and -15 dB the first path's lag power lies near the threshold of
 In the eleventh frame (seed 3204) the STS path was 29 units and the RX
 timestamp 10 units from the true time, and their difference of 39 units
 passed STS_TOL. Every frame was delivered, and make target-sts reported no
-failed run. The measurement took about 7 minutes with three simulations at
-a time.
+failed run on either commit. The measurement took about 7 minutes on
+4505a55 and 10.4 minutes on 80cc7e8 on a machine shared with other runs.
+On 80cc7e8 one of the failed frames of that point (seed 3206, frame 0)
+also carried SHORT_EST, which tb_sts_targets does not count as an error.
+The flags of the run on 4505a55 were not recorded here, so this frame is
+not compared.
 
 The same points were measured before the energy reference changed, on
 commits 82f29f1 and d527e7e, with the energy at lag zero. They gave the
