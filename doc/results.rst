@@ -942,8 +942,14 @@ The points were measured on commit 3e29f87 on 2026-12-21 from 05:05 to
 All 32 runs passed. An earlier run on commit b2e734f, before the changes
 of the STS first-path unit (6a6815a) and the host's write strobes
 (123be21), from 03:48 to 04:01 UTC, wrote the same 1,088 lines of results,
-byte for byte. The results are given in the following table, with every
-error in degrees. p95 is the 95th percentile of the angle error's
+byte for byte. The present RTL of commit 80cc7e8 was measured on
+2026-12-21 from 16:32 to 16:37 UTC, 5.0 minutes with three simulations at
+a time (AOA_JOBS=3). All 32 runs passed, the runs wrote 1,088 lines of
+results, and every figure of the following table and the calibration runs'
+frame counts, COHERENCE and MEAN errors below came out as on 3e29f87,
+digit for digit, so none moved. The lines of the two commits were not
+compared byte for byte. The results are given in the following table, with
+every error in degrees. p95 is the 95th percentile of the angle error's
 magnitude. The requirements set no target for these figures.
 
 ======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
