@@ -47,42 +47,73 @@ single-path frame without a flag.
 =========
 
 The targets of the requirements and the measured figures are given in the
-following table. The BER rows give the Eb/N0 that the RTL needs at a BER
-of 1e-3 beyond the floating-point receiver's, both decoding the same
-frames (section 4).
+following table, on the present RTL of commit 80cc7e8 and on the earlier
+commit named beside them. The BER rows give the Eb/N0 that the RTL needs
+at a BER of 1e-3 beyond the floating-point receiver's, both decoding the
+same frames (section 4). The row at fixed clock offsets gives the largest
+of the three pairs' RMS errors (section 3.3).
 
-===========================  =======  ========  ===================  ======  ===
-Target                       Limit    Measured  Make target          Frames  Met
-===========================  =======  ========  ===================  ======  ===
-Timestamp RMS, one path      100 ps   47.1 ps   target-ts            300     yes
-Timestamp p95, multipath     300 ps   206.0 ps  target-ts-multipath  300     yes
-Timestamp RMS, fixed ppm     100 ps   52.1 ps   target-ts-offset     299     no
-BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB   target-ber           288     yes
-BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB   target-ber           288     yes
-BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB   target-ber-offset    128     yes
-BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB   target-ber-offset    160     yes
-BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB   target-ber-offset    128     yes
-===========================  =======  ========  ===================  ======  ===
+===========================  =======  ==========  ==========  =======  ===================  ======  ===
+Target                       Limit    80cc7e8     Earlier     Earlier  Make target          Frames  Met
+                                                              commit
+===========================  =======  ==========  ==========  =======  ===================  ======  ===
+Timestamp RMS, one path      100 ps   47.1 ps     47.1 ps     16b4fbf  target-ts            300     yes
+Timestamp p95, multipath     300 ps   206.0 ps    206.0 ps    16b4fbf  target-ts-multipath  300     yes
+Timestamp RMS, fixed ppm     100 ps   52.1 ps     52.1 ps     16b4fbf  target-ts-offset     299     no
+BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB     0.05 dB     2f53331  target-ber           288     yes
+BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB     0.08 dB     2f53331  target-ber           288     yes
+BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB     0.14 dB     2f53331  target-ber-offset    128     yes
+BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB     0.17 dB     2f53331  target-ber-offset    160     yes
+BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB     0.14 dB     2f53331  target-ber-offset    128     yes
+Frames after random commits  1,000    1,008 good  1,008 good  16b4fbf  target-reconfig      1,008   yes
+===========================  =======  ==========  ==========  =======  ===================  ======  ===
 
-The timestamp figures were measured on 2026-12-21 from 03:04 to 03:12 UTC
-on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that of commit
-8d8f56f, the present RTL with the secure-ranging unit, with 3 simulations
-in parallel. The row at fixed clock offsets gives the largest of the three
-pairs' RMS errors (section 3.3). make target-ts passed. make
-target-ts-multipath met its limit but reports two failed runs, because two
-of its frames carry a SHORT_EST flag (section 3.2). make target-ts-offset
-fails, because one frame at 0, 0 ppm was not delivered, so that pair is
-scored on 99 frames where 100 are required, although every pair's RMS
-error lies under the limit.
+Every figure of the table came out on 80cc7e8 as on the earlier commit,
+digit for digit, and so did the STS and angle-of-arrival figures of
+sections 6 and 8. The RTL of 80cc7e8 adds to that of 16b4fbf the host's
+count of acquisitions only while armed, RX_STOP kept to the end of its
+frame, RF pins driven from flops, the first acquisition search after reset
+on known samples only, the rake's slips decided at the block start and
+queued in every finger, and a first-path threshold held at or above a
+sixteenth of the peak. make target-ts, target-ber, target-ber-offset and
+target-reconfig passed. make target-ts-multipath met its limit but ends
+with two failed runs, because two of its frames carry a SHORT_EST flag
+(seed 2006, frame 9, and seed 2021, frame 8, section 3.2). make target-ts-
+offset fails, because frame 1 of seed 4008 at 0, 0 ppm left no packet, so
+that pair is scored on 99 frames where 100 are required, although every
+pair's RMS error lies under the limit (section 3.3). Both are the runs
+that failed on 8d8f56f and 16b4fbf.
 
-The four targets of sections 3 and 7 were run again on 2026-12-21 from
-05:24 to 05:59 UTC on a clone of commit 16b4fbf, whose rtl/ tree is that
-of commit 3e29f87 with the angle-of-arrival unit, with 2 simulations in
-parallel on a machine shared with other runs. target-ts, target-ts-multipath
-(with the same two SHORT_EST runs, seeds 2006 and 2021),
-target-ts-offset (with the same frame lost at 0, 0 ppm) and
-target-reconfig (1,008 good frames, 151 good re-arms) gave every figure
-of this section and of section 7 again, digit for digit.
+The runs on 80cc7e8 were made on 2026-12-21, one make target at a time,
+with 3 simulations in parallel (TARGET_JOBS=3, BER_JOBS=3,
+RECONFIG_JOBS=3, AOA_JOBS=3) on a machine shared with other runs. They
+are given in the following table.
+
+===================  ==============  =========  ===========  ==========================
+Make target          UTC             Wall time  Runs passed  Runs failed
+===================  ==============  =========  ===========  ==========================
+target-ts            14:55 to 15:01  5.3 min    30 of 30     none
+target-ts-multipath  15:01 to 15:05  4.4 min    28 of 30     seeds 2006 and 2021,
+                                                             SHORT_EST
+target-ts-offset     15:05 to 15:10  5.1 min    29 of 30     seed 4008 at 0, 0 ppm,
+                                                             no packet for frame 1
+target-reconfig      15:10 to 15:19  9.2 min    12 of 12     none
+target-ber-offset    15:19 to 15:45  25.8 min   52 of 52     none
+target-ber           15:45 to 16:21  36.1 min   72 of 72     none
+target-sts           16:21 to 16:32  10.4 min   70 of 70     none
+target-aoa           16:32 to 16:37  5.0 min    32 of 32     none
+===================  ==============  =========  ===========  ==========================
+
+The timestamp figures of 8d8f56f were measured on 2026-12-21 from 03:04 to
+03:12 UTC on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that
+of commit 8d8f56f, the RTL with the secure-ranging unit, with 3
+simulations in parallel. The four targets of sections 3 and 7 were run
+again from 05:24 to 05:59 UTC on a clone of commit 16b4fbf, whose rtl/
+tree is that of commit 3e29f87 with the angle-of-arrival unit, with 2
+simulations in parallel. target-ts, target-ts-multipath (with the same two
+SHORT_EST runs, seeds 2006 and 2021), target-ts-offset (with the same
+frame lost at 0, 0 ppm) and target-reconfig (1,008 good frames, 151 good
+re-arms) gave every figure of 8d8f56f again, digit for digit.
 
 The earlier timestamp figures, given for comparison in section 3, were
 measured on 2026-12-20 from 19:03 to 19:18 UTC on commit 5ede85d, which
@@ -94,28 +125,29 @@ between the two. Both runs gave the same figures, except one frame at 0,
 make target-ts-multipath reported failed runs, because three of its
 frames carried a SHORT_EST flag.
 
-The present runs use the seeds of the earlier ones, but not all frames
-are the same. In a probe of seed 1001 of target-ts outside the make
-targets, the testbench of 82e2a46 gave the present run's ten timestamps
-with the rtl/ tree of 2f53331 or of 8d8f56f in place of its own, and other
-ones from the fourth frame on with its own release tree. The rake of
-2f53331 loses the header of that frame (HCS_ERR), which the release rake
-decoded with a CRC error. Its packet then holds only the trailer, the run
-goes on at other times, and the later frames draw other noise. The front
-end, estimate and first-path units did not change after the release, and
-the acquisition unit only gained the release of STS frames.
+The runs from 8d8f56f on use the seeds of the release runs, but not all
+frames are the same. In a probe of seed 1001 of target-ts outside the make
+targets, the testbench of 82e2a46 gave the ten timestamps of the run on
+8d8f56f with the rtl/ tree of 2f53331 or of 8d8f56f in place of its own,
+and other ones from the fourth frame on with its own release tree. The
+rake of 2f53331 loses the header of that frame (HCS_ERR), which the
+release rake decoded with a CRC error. Its packet then holds only the
+trailer, the run goes on at other times, and the later frames draw other
+noise. Up to commit 16b4fbf the front end, estimate and first-path units
+had not changed after the release, and the acquisition unit had only
+gained the release of STS frames.
 
-The BER figures were measured from 22:51 to 23:55 UTC on a clone of
-commit 2f53331 (rtl tree 56aa810), whose rake takes its pilot sum from
-three of the four pilots (section 5.3). On the frozen RTL of commit
-70d2620 (rtl tree 5dbc5c1), from 20:00 to 20:44 UTC, they were 0.01,
-0.07, 0.09, 0.10 and 0.08 dB (section 4). Four runs were repeated at
-00:16 UTC on commit 3888280, whose RTL adds the STS units to 2f53331:
-seeds 10001 and 10031 of target-rate5, seed 6031 of target-ber at QPSK
-8.0 dB and seed 12021 of target-ber-offset at 16-QAM 12.5 dB. Each wrote
-the same frames.csv, bit errors and flags included, as on 2f53331. The
-machine was shared with other runs, so the wall-clock times of these
-earlier runs are long.
+The BER figures of 2f53331 were measured from 22:51 to 23:55 UTC on a
+clone of commit 2f53331 (rtl tree 56aa810), whose rake takes its pilot sum
+from three of the four pilots (section 5.3). On the frozen RTL of commit
+70d2620 (rtl tree 5dbc5c1), from 20:00 to 20:44 UTC, they were 0.01, 0.07,
+0.09, 0.10 and 0.08 dB (section 4). Four runs were repeated at 00:16 UTC
+on commit 3888280, whose RTL adds the STS units to 2f53331: seeds 10001
+and 10031 of target-rate5, seed 6031 of target-ber at QPSK 8.0 dB and seed
+12021 of target-ber-offset at 16-QAM 12.5 dB. Each wrote the same
+frames.csv, bit errors and flags included, as on 2f53331. The machine was
+shared with other runs, so the wall-clock times of these earlier runs are
+long.
 
 3 Timestamp error
 =================
