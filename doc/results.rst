@@ -1018,15 +1018,17 @@ check found in every frame.
 The following are open for the measured targets.
 
 * make target-ts-multipath reports two failed runs on the present RTL
-  (commit 8d8f56f), because two of its 300 frames, with B at -17 and
-  -18 ppm, carry a SHORT_EST flag from the estimate (section 3.2). The
+  (commit 80cc7e8), as on 8d8f56f and 16b4fbf, because two of its 300
+  frames (seed 2006, frame 9, and seed 2021, frame 8, with B at -18 and
+  -17 ppm) carry a SHORT_EST flag from the estimate (section 3.2). The
   timestamps of these frames are valid and scored. On the release RTL
   three of its frames and two frames of make target-ts-offset at +20,
   -20 ppm carried the flag.
-* make target-ts-offset fails on the present RTL, because one frame of
-  100 at 0, 0 ppm (seed 4008, frame 1) left no packet after B acquired
-  its preamble and found no SFD (section 3.3). The same frame was lost on
-  commit 82e2a46. The RMS error of every pair is under the limit.
+* make target-ts-offset fails on the present RTL (commit 80cc7e8), as on
+  8d8f56f and 16b4fbf, because one frame of 100 at 0, 0 ppm (seed 4008,
+  frame 1) left no packet after B acquired its preamble and found no SFD
+  (section 3.3). The same frame was lost on commit 82e2a46. The RMS error
+  of every pair is under the limit.
 * The first-path spread correction covers a spread of up to 1.5 samples
   with at most one bin step in the estimate (first-path unit
   description, section 5). Frames with more steps, such as N_cir 64 at
@@ -1053,7 +1055,8 @@ The following are open for the measured targets.
   draws (section 6.2), so the cause is not settled.
 * With one STS segment at -15 dB per sample, the STS check misses a first
   path 6 dB below the strongest in about one frame in ten, and the frame
-  fails (section 6.2).
+  fails (section 6.2). On commit 80cc7e8 one of these frames also carried
+  SHORT_EST, which tb_sts_targets does not count as an error.
 * The full runs of the targets are not part of CI. Their short versions
   in dv/tests/targets.yaml apply the same limits to four frames each (the
   timestamp runs) or three frames each (the BER runs) and run in make
