@@ -104,6 +104,9 @@ target-sts           16:21 to 16:32  10.4 min   70 of 70     none
 target-aoa           16:32 to 16:37  5.0 min    32 of 32     none
 ===================  ==============  =========  ===========  ==========================
 
+make target-rate5, target-rate5-fe and target-rate5-model were not run on
+80cc7e8, so section 5 gives the figures of commits 2f53331 and e2d3fb5.
+
 The timestamp figures of 8d8f56f were measured on 2026-12-21 from 03:04 to
 03:12 UTC on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that
 of commit 8d8f56f, the RTL with the secure-ranging unit, with 3
