@@ -311,15 +311,15 @@ frames, with a mean of +4.9 (4.1) ps, an RMS of 41.2 ps and a p95 of
 80.9 ps. target-ts gave the same 300 timestamps as on 5ede85d, and
 target-ts-multipath the same figures.
 
-On the present RTL of commit 8d8f56f no frame carried SHORT_EST, and at
-0, 0 ppm the same frame as on 82e2a46 (seed 4008, frame 1) left no
-packet. B acquired its preamble, found no SFD, counted a false alarm
-(RX_COUNTS 00010000) and was back in LISTEN. make target-ts-offset
-therefore fails at that pair on 99 frames, while the outer pairs pass.
-The other figures of that pair differ from those of 82e2a46, so its
-frames are not all the same (section 2). The outer pairs' means differ by
-10.7 ps, about 1.5 times the standard error of the difference, and the
-RMS at the outer pairs stays within about 7 ps of that at 0 ppm.
+On commit 8d8f56f no frame carried SHORT_EST, and at 0, 0 ppm the same
+frame as on 82e2a46 (seed 4008, frame 1) left no packet. B acquired its
+preamble, found no SFD, counted a false alarm (RX_COUNTS 00010000) and was
+back in LISTEN. make target-ts-offset therefore fails at that pair on 99
+frames, while the outer pairs pass. The other figures of that pair differ
+from those of 82e2a46, so its frames are not all the same (section 2). The
+outer pairs' means differ by 10.7 ps, about 1.5 times the standard error
+of the difference, and the RMS at the outer pairs stays within about 7 ps
+of that at 0 ppm.
 
 On 80cc7e8 every figure of the three pairs is that of 8d8f56f, and the
 same frame is lost. The testbench printed ERROR frame 1: no packet from B
@@ -658,17 +658,17 @@ RTL                                 RTL failed  Both fail  RTL alone   Float alo
 2f53331                             17          9          8           0
 ==================================  ==========  =========  ==========  ==========
 
-Of the 11 frames that only the earlier RTL failed, the present one decodes
-5 and still fails 6. It also fails two frames that the earlier RTL decoded
-(frame 23 of seed 10029 and frame 29 of seed 10031) and frame 24 of seed
-10010, which the float receiver fails as well.
+Of the 11 frames that only the earlier RTL failed, the RTL of 2f53331
+decodes 5 and still fails 6. It also fails two frames that the earlier RTL
+decoded (frame 23 of seed 10029 and frame 29 of seed 10031) and frame 24
+of seed 10010, which the float receiver fails as well.
 
 5.3 Cause of the RTL's extra failures
 -------------------------------------
 
 The RTL errs where the converters have already brought a symbol near a
 decision boundary, with a larger error of its own than the float
-receiver's. In 7 of the 8 frames that only the present RTL fails, its
+receiver's. In 7 of the 8 frames that only the RTL of 2f53331 fails, its
 wrong bit is the payload bit with the smallest float soft value of the
 frame, and all 17 of its failures lie among the 636 frames whose smallest
 float soft value, relative to the frame's median, is lowest (17 of 19 and
