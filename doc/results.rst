@@ -47,42 +47,76 @@ single-path frame without a flag.
 =========
 
 The targets of the requirements and the measured figures are given in the
-following table. The BER rows give the Eb/N0 that the RTL needs at a BER
-of 1e-3 beyond the floating-point receiver's, both decoding the same
-frames (section 4).
+following table, on the present RTL of commit 80cc7e8 and on the earlier
+commit named beside them. The BER rows give the Eb/N0 that the RTL needs
+at a BER of 1e-3 beyond the floating-point receiver's, both decoding the
+same frames (section 4). The row at fixed clock offsets gives the largest
+of the three pairs' RMS errors (section 3.3).
 
-===========================  =======  ========  ===================  ======  ===
-Target                       Limit    Measured  Make target          Frames  Met
-===========================  =======  ========  ===================  ======  ===
-Timestamp RMS, one path      100 ps   47.1 ps   target-ts            300     yes
-Timestamp p95, multipath     300 ps   206.0 ps  target-ts-multipath  300     yes
-Timestamp RMS, fixed ppm     100 ps   52.1 ps   target-ts-offset     299     no
-BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB   target-ber           288     yes
-BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB   target-ber           288     yes
-BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB   target-ber-offset    128     yes
-BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB   target-ber-offset    160     yes
-BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB   target-ber-offset    128     yes
-===========================  =======  ========  ===================  ======  ===
+===========================  =======  ==========  ==========  =======  ===================  ======  ===
+Target                       Limit    80cc7e8     Earlier     Earlier  Make target          Frames  Met
+                                                              commit
+===========================  =======  ==========  ==========  =======  ===================  ======  ===
+Timestamp RMS, one path      100 ps   47.1 ps     47.1 ps     16b4fbf  target-ts            300     yes
+Timestamp p95, multipath     300 ps   206.0 ps    206.0 ps    16b4fbf  target-ts-multipath  300     yes
+Timestamp RMS, fixed ppm     100 ps   52.1 ps     52.1 ps     16b4fbf  target-ts-offset     299     no
+BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB     0.05 dB     2f53331  target-ber           288     yes
+BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB     0.08 dB     2f53331  target-ber           288     yes
+BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB     0.14 dB     2f53331  target-ber-offset    128     yes
+BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB     0.17 dB     2f53331  target-ber-offset    160     yes
+BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB     0.14 dB     2f53331  target-ber-offset    128     yes
+Frames after random commits  1,000    1,008 good  1,008 good  16b4fbf  target-reconfig      1,008   yes
+===========================  =======  ==========  ==========  =======  ===================  ======  ===
 
-The timestamp figures were measured on 2026-12-21 from 03:04 to 03:12 UTC
-on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that of commit
-8d8f56f, the present RTL with the secure-ranging unit, with 3 simulations
-in parallel. The row at fixed clock offsets gives the largest of the three
-pairs' RMS errors (section 3.3). make target-ts passed. make
-target-ts-multipath met its limit but reports two failed runs, because two
-of its frames carry a SHORT_EST flag (section 3.2). make target-ts-offset
-fails, because one frame at 0, 0 ppm was not delivered, so that pair is
-scored on 99 frames where 100 are required, although every pair's RMS
-error lies under the limit.
+Every figure of the table came out on 80cc7e8 as on the earlier commit,
+digit for digit, and so did the STS and angle-of-arrival figures of
+sections 6 and 8. The RTL of 80cc7e8 adds to that of 16b4fbf the host's
+count of acquisitions only while armed, RX_STOP kept to the end of its
+frame, RF pins driven from flops, the first acquisition search after reset
+on known samples only, the rake's slips decided at the block start and
+queued in every finger, and a first-path threshold held at or above a
+sixteenth of the peak. make target-ts, target-ber, target-ber-offset and
+target-reconfig passed. make target-ts-multipath met its limit but ends
+with two failed runs, because two of its frames carry a SHORT_EST flag
+(seed 2006, frame 9, and seed 2021, frame 8, section 3.2). make target-ts-
+offset fails, because frame 1 of seed 4008 at 0, 0 ppm left no packet, so
+that pair is scored on 99 frames where 100 are required, although every
+pair's RMS error lies under the limit (section 3.3). Both are the runs
+that failed on 8d8f56f and 16b4fbf.
 
-The four targets of sections 3 and 7 were run again on 2026-12-21 from
-05:24 to 05:59 UTC on a clone of commit 16b4fbf, whose rtl/ tree is that
-of commit 3e29f87 with the angle-of-arrival unit, with 2 simulations in
-parallel on a machine shared with other runs. target-ts, target-ts-multipath
-(with the same two SHORT_EST runs, seeds 2006 and 2021),
-target-ts-offset (with the same frame lost at 0, 0 ppm) and
-target-reconfig (1,008 good frames, 151 good re-arms) gave every figure
-of this section and of section 7 again, digit for digit.
+The runs on 80cc7e8 were made on 2026-12-21, one make target at a time,
+with 3 simulations in parallel (TARGET_JOBS=3, BER_JOBS=3,
+RECONFIG_JOBS=3, AOA_JOBS=3) on a machine shared with other runs. They
+are given in the following table.
+
+===================  ==============  =========  ===========  ==========================
+Make target          UTC             Wall time  Runs passed  Runs failed
+===================  ==============  =========  ===========  ==========================
+target-ts            14:55 to 15:01  5.3 min    30 of 30     none
+target-ts-multipath  15:01 to 15:05  4.4 min    28 of 30     seeds 2006 and 2021,
+                                                             SHORT_EST
+target-ts-offset     15:05 to 15:10  5.1 min    29 of 30     seed 4008 at 0, 0 ppm,
+                                                             no packet for frame 1
+target-reconfig      15:10 to 15:19  9.2 min    12 of 12     none
+target-ber-offset    15:19 to 15:45  25.8 min   52 of 52     none
+target-ber           15:45 to 16:21  36.1 min   72 of 72     none
+target-sts           16:21 to 16:32  10.4 min   70 of 70     none
+target-aoa           16:32 to 16:37  5.0 min    32 of 32     none
+===================  ==============  =========  ===========  ==========================
+
+make target-rate5, target-rate5-fe and target-rate5-model were not run on
+80cc7e8, so section 5 gives the figures of commits 2f53331 and e2d3fb5.
+
+The timestamp figures of 8d8f56f were measured on 2026-12-21 from 03:04 to
+03:12 UTC on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that
+of commit 8d8f56f, the RTL with the secure-ranging unit, with 3
+simulations in parallel. The four targets of sections 3 and 7 were run
+again from 05:24 to 05:59 UTC on a clone of commit 16b4fbf, whose rtl/
+tree is that of commit 3e29f87 with the angle-of-arrival unit, with 2
+simulations in parallel. target-ts, target-ts-multipath (with the same two
+SHORT_EST runs, seeds 2006 and 2021), target-ts-offset (with the same
+frame lost at 0, 0 ppm) and target-reconfig (1,008 good frames, 151 good
+re-arms) gave every figure of 8d8f56f again, digit for digit.
 
 The earlier timestamp figures, given for comparison in section 3, were
 measured on 2026-12-20 from 19:03 to 19:18 UTC on commit 5ede85d, which
@@ -94,28 +128,29 @@ between the two. Both runs gave the same figures, except one frame at 0,
 make target-ts-multipath reported failed runs, because three of its
 frames carried a SHORT_EST flag.
 
-The present runs use the seeds of the earlier ones, but not all frames
-are the same. In a probe of seed 1001 of target-ts outside the make
-targets, the testbench of 82e2a46 gave the present run's ten timestamps
-with the rtl/ tree of 2f53331 or of 8d8f56f in place of its own, and other
-ones from the fourth frame on with its own release tree. The rake of
-2f53331 loses the header of that frame (HCS_ERR), which the release rake
-decoded with a CRC error. Its packet then holds only the trailer, the run
-goes on at other times, and the later frames draw other noise. The front
-end, estimate and first-path units did not change after the release, and
-the acquisition unit only gained the release of STS frames.
+The runs from 8d8f56f on use the seeds of the release runs, but not all
+frames are the same. In a probe of seed 1001 of target-ts outside the make
+targets, the testbench of 82e2a46 gave the ten timestamps of the run on
+8d8f56f with the rtl/ tree of 2f53331 or of 8d8f56f in place of its own,
+and other ones from the fourth frame on with its own release tree. The
+rake of 2f53331 loses the header of that frame (HCS_ERR), which the
+release rake decoded with a CRC error. Its packet then holds only the
+trailer, the run goes on at other times, and the later frames draw other
+noise. Up to commit 16b4fbf the front end, estimate and first-path units
+had not changed after the release, and the acquisition unit had only
+gained the release of STS frames.
 
-The BER figures were measured from 22:51 to 23:55 UTC on a clone of
-commit 2f53331 (rtl tree 56aa810), whose rake takes its pilot sum from
-three of the four pilots (section 5.3). On the frozen RTL of commit
-70d2620 (rtl tree 5dbc5c1), from 20:00 to 20:44 UTC, they were 0.01,
-0.07, 0.09, 0.10 and 0.08 dB (section 4). Four runs were repeated at
-00:16 UTC on commit 3888280, whose RTL adds the STS units to 2f53331:
-seeds 10001 and 10031 of target-rate5, seed 6031 of target-ber at QPSK
-8.0 dB and seed 12021 of target-ber-offset at 16-QAM 12.5 dB. Each wrote
-the same frames.csv, bit errors and flags included, as on 2f53331. The
-machine was shared with other runs, so the wall-clock times of these
-earlier runs are long.
+The BER figures of 2f53331 were measured from 22:51 to 23:55 UTC on a
+clone of commit 2f53331 (rtl tree 56aa810), whose rake takes its pilot sum
+from three of the four pilots (section 5.3). On the frozen RTL of commit
+70d2620 (rtl tree 5dbc5c1), from 20:00 to 20:44 UTC, they were 0.01, 0.07,
+0.09, 0.10 and 0.08 dB (section 4). Four runs were repeated at 00:16 UTC
+on commit 3888280, whose RTL adds the STS units to 2f53331: seeds 10001
+and 10031 of target-rate5, seed 6031 of target-ber at QPSK 8.0 dB and seed
+12021 of target-ber-offset at 16-QAM 12.5 dB. Each wrote the same
+frames.csv, bit errors and flags included, as on 2f53331. The machine was
+shared with other runs, so the wall-clock times of these earlier runs are
+long.
 
 3 Timestamp error
 =================
@@ -140,16 +175,23 @@ Scoring                   dv/scripts/ts_score.py --check rms --frames 300
 ========================  =================================================
 
 The results are given in the following table, on the release RTL
-(commits 5ede85d and 82e2a46, runs made 2 in parallel) and on the present
-RTL (commit 8d8f56f, 3 in parallel). On both, all 300 frames were
-delivered with a valid timestamp and every run passed.
+(commits 5ede85d and 82e2a46, runs made 2 in parallel), on commit 8d8f56f
+(3 in parallel, with the same figures on 16b4fbf) and on the present RTL
+of commit 80cc7e8. The run on 80cc7e8 was made on 2026-12-21 from 14:55
+to 15:01 UTC with 3 simulations in parallel. On every commit all 300
+frames were delivered with a valid timestamp and every run passed.
 
 ================  ==========  ==========  ==========
 Commit            Mean        RMS         p95
 ================  ==========  ==========  ==========
 5ede85d, 82e2a46  -1.7 ps     46.3 ps     93.9 ps
 8d8f56f           -0.7 ps     47.1 ps     88.9 ps
+80cc7e8           -0.7 ps     47.1 ps     88.9 ps
 ================  ==========  ==========  ==========
+
+On 80cc7e8 the mean, RMS and p95 are those of 8d8f56f to the digit, so
+no figure of target-ts moved. The timestamps of the two commits were not
+compared frame by frame.
 
 The error is mostly noise. Its mean at fixed clock offsets is given in
 section 3.3.
@@ -163,16 +205,19 @@ each with a random phase and together of unit power. The -15 dB per-sample
 SNR refers to the total received power. The 300 frames are 30 runs of 10
 (seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300.
 They were run one at a time on the release RTL and 3 in parallel on
-8d8f56f. The results are given in the following table.
+8d8f56f and on the present RTL of commit 80cc7e8. The run on 80cc7e8 was
+made on 2026-12-21 from 15:01 to 15:05 UTC. The results are given in the
+following table.
 
 ================  ==========  ==========  ==========  ==================
 Commit            Mean        RMS         p95         Largest error
 ================  ==========  ==========  ==========  ==================
 5ede85d, 82e2a46  -2.0 ps     99.9 ps     210.5 ps    354.7 ps
 8d8f56f           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
+80cc7e8           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
 ================  ==========  ==========  ==========  ==================
 
-Every frame was delivered and timed on its first path, on both RTLs. A
+Every frame was delivered and timed on its first path, on every commit. A
 frame timed on the strongest path would be about 10 ns late, and the
 largest error on 8d8f56f was 398.6 ps early (seed 2018, frame 6). The RMS
 error is given for comparison only, because the limit of this profile is
@@ -181,14 +226,21 @@ at -8 to -17 ppm) had one frame each with a SHORT_EST flag, an SFD found
 early, which the testbench counts as an error, so the make target
 reported failed runs. On 8d8f56f two runs failed in the same way, seed
 2006 (frame 9, B at -18.2 ppm) and seed 2021 (frame 8, B at -16.6 ppm).
-These frames still had a valid timestamp and are scored. The flag comes
-from the estimate, which the first-path unit
-does not drive, and the same seeds ran without it on commit 69a2849
-(mean +2.0 ps, RMS 95.5 ps, p95 185.5 ps, largest error 354.7 ps). The first-path search passes two
-adjacent bins when their sum exceeds 2.25 times the threshold (first-path
-unit description, section 2), which finds a first path that sits just
-under the threshold in one of its two bins. Before that rule 2 of 300
-frames were timed on the strongest path, 10 ns late.
+These frames still had a valid timestamp and are scored. On 80cc7e8 the
+same two runs failed in the same way (seed 2006, frame 9, and seed 2021,
+frame 8, each with ERROR SHORT_EST flag from the testbench), so make
+target-ts-multipath still ends with two failed runs, while its p95 of
+206.0 ps meets the limit. Every figure of the table is that of 8d8f56f,
+and the largest error is again that of seed 2018, frame 6.
+
+The SHORT_EST flag comes from the estimate, which the first-path unit does
+not drive, and the same seeds ran without it on commit 69a2849 (mean
++2.0 ps, RMS 95.5 ps, p95 185.5 ps, largest error 354.7 ps). The
+first-path search passes two adjacent bins when their sum exceeds 2.25
+times the threshold (first-path unit description, section 2), which finds
+a first path that sits just under the threshold in one of its two bins.
+Before that rule 2 of 300 frames were timed on the strongest path, 10 ns
+late.
 
 3.3 Fixed clock offsets
 -----------------------
@@ -199,9 +251,10 @@ clock offsets, with the conditions of section 3.1 otherwise. Each pair is
 channel and noise sequences. Each pair is scored alone with ts_score.py
 --check rms --frames 100, which also prints the standard error of the
 mean. The results are given in the following table, on commit 69a2849
-(the first-path unit before the changes below), on commit 5ede85d and on
-the present RTL of commit 8d8f56f. The runs were made 2 in parallel, and
-3 in parallel on 8d8f56f.
+(the first-path unit before the changes below), on commit 5ede85d, on
+commit 8d8f56f and on the present RTL of commit 80cc7e8. The runs were
+made 2 in parallel, and 3 in parallel on 8d8f56f and 80cc7e8. The run on
+80cc7e8 was made on 2026-12-21 from 15:05 to 15:10 UTC.
 
 ============  =======  =================  ========  ========  ===========================
 A, B (ppm)    Commit   Mean (standard     RMS       p95       Runs failed
@@ -218,6 +271,10 @@ A, B (ppm)    Commit   Mean (standard     RMS       p95       Runs failed
 0, 0          8d8f56f  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
                                                               frame 1 (99 frames)
 +20, -20      8d8f56f  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
+-20, +20      80cc7e8  +9.2 (4.5) ps      45.8 ps   87.2 ps   none
+0, 0          80cc7e8  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
+                                                              frame 1 (99 frames)
++20, -20      80cc7e8  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
 ============  =======  =================  ========  ========  ===========================
 
 On 69a2849 one frame at +20, -20 ppm (seed 4010, frame 5) was timed about
@@ -254,15 +311,22 @@ frames, with a mean of +4.9 (4.1) ps, an RMS of 41.2 ps and a p95 of
 80.9 ps. target-ts gave the same 300 timestamps as on 5ede85d, and
 target-ts-multipath the same figures.
 
-On the present RTL of commit 8d8f56f no frame carried SHORT_EST, and at
-0, 0 ppm the same frame as on 82e2a46 (seed 4008, frame 1) left no
-packet. B acquired its preamble, found no SFD, counted a false alarm
-(RX_COUNTS 00010000) and was back in LISTEN. make target-ts-offset
-therefore fails at that pair on 99 frames, while the outer pairs pass.
-The other figures of that pair differ from those of 82e2a46, so its
-frames are not all the same (section 2). The outer pairs' means differ by
-10.7 ps, about 1.5 times the standard error of the difference, and the
-RMS at the outer pairs stays within about 7 ps of that at 0 ppm.
+On commit 8d8f56f no frame carried SHORT_EST, and at 0, 0 ppm the same
+frame as on 82e2a46 (seed 4008, frame 1) left no packet. B acquired its
+preamble, found no SFD, counted a false alarm (RX_COUNTS 00010000) and was
+back in LISTEN. make target-ts-offset therefore fails at that pair on 99
+frames, while the outer pairs pass. The other figures of that pair differ
+from those of 82e2a46, so its frames are not all the same (section 2). The
+outer pairs' means differ by 10.7 ps, about 1.5 times the standard error
+of the difference, and the RMS at the outer pairs stays within about 7 ps
+of that at 0 ppm.
+
+On 80cc7e8 every figure of the three pairs is that of 8d8f56f, and the
+same frame is lost. The testbench printed ERROR frame 1: no packet from B
+(state 4, RX counts 00010000) for seed 4008 at 0, 0 ppm, so make
+target-ts-offset still fails on 99 frames at that pair, while the outer
+pairs pass and the largest RMS error of the three is 52.1 ps. No frame
+carried SHORT_EST.
 
 4 Bit error rate
 ================
@@ -378,59 +442,63 @@ and the unwrapped carrier within 2e-5 radian per sample.
 4.3 Results
 -----------
 
-The run (make target-ber) was made from 22:51 to 23:26 UTC on a clone of
-commit 2f53331 (rtl tree 56aa810), whose rake takes its pilot sum from
-pilots 4, 8 and 12 (rake unit description, section 5.1), with 3
-simulations and then 3 float decodes in parallel on a machine shared with
-other runs. All 72 runs passed, and every frame of both receivers was
-delivered with a good header. The amplifier gain was still from the first
-estimate pair to the end of every frame. The points are given in the
-following table, with the RTL errors of the frozen RTL (commit 70d2620,
-rtl tree 5dbc5c1, run from 20:09 to 20:41 UTC) for comparison. The float
-receiver's counts were those of that run at every point. The last column
-is the float receiver on the same samples with the noise raised by
-0.5 dB.
+The run on the present RTL (make target-ber) was made on 2026-12-21 from
+15:45 to 16:21 UTC on commit 80cc7e8, with 3 simulations and then 3 float
+decodes in parallel on a machine shared with other runs. All 72 runs
+passed, and every frame of both receivers was delivered with a good
+header. The amplifier gain was still from the first estimate pair to the
+end of every frame. The points are given in the following table, with the
+RTL errors of commit 2f53331 (rtl tree 56aa810, whose rake takes its
+pilot sum from pilots 4, 8 and 12, rake unit description, section 5.1,
+run from 22:51 to 23:26 UTC) and of the frozen RTL (commit 70d2620, rtl
+tree 5dbc5c1, run from 20:09 to 20:41 UTC) for comparison. The float
+receiver's counts were the same on the three commits at every point. The
+last column is the float receiver on the same samples with the noise
+raised by 0.5 dB.
 
-=======  ======  ======  ========  ========  ======  ========  ==============
-Mapping  Eb/N0   RTL     RTL BER   RTL       Float   Float     Float errors,
-                 errors            errors,   errors  BER       noise +0.5 dB
-                                   70d2620
-=======  ======  ======  ========  ========  ======  ========  ==============
-QPSK     6.5     3,637   6.31e-3   3,549     3,446   5.98e-3   5,174
-QPSK     7.0     2,315   4.02e-3   2,245     2,218   3.85e-3   3,313
-QPSK     7.5     1,471   2.55e-3   1,416     1,385   2.40e-3   2,219
-QPSK     8.0     841     1.46e-3   780       803     1.39e-3   1,350
-QPSK     8.5     464     8.06e-4   448       429     7.45e-4   782
-QPSK     9.0     268     4.65e-4   268       271     4.70e-4   490
-16-QAM   10.5    3,288   5.71e-3   3,242     3,008   5.22e-3   4,175
-16-QAM   11.0    2,179   3.78e-3   2,140     1,990   3.45e-3   2,974
-16-QAM   11.5    1,449   2.52e-3   1,421     1,313   2.28e-3   2,011
-16-QAM   12.0    843     1.46e-3   858       763     1.32e-3   1,277
-16-QAM   12.5    685     1.19e-3   664       606     1.05e-3   878
-16-QAM   13.0    326     5.66e-4   332       292     5.07e-4   503
-=======  ======  ======  ========  ========  ======  ========  ==============
+=======  ======  ======  ========  ========  ========  ======  ========  ==============
+Mapping  Eb/N0   RTL     RTL BER   RTL       RTL       Float   Float     Float errors,
+                 errors            errors,   errors,   errors  BER       noise +0.5 dB
+                                   2f53331   70d2620
+=======  ======  ======  ========  ========  ========  ======  ========  ==============
+QPSK     6.5     3,637   6.31e-3   3,637     3,549     3,446   5.98e-3   5,174
+QPSK     7.0     2,315   4.02e-3   2,315     2,245     2,218   3.85e-3   3,313
+QPSK     7.5     1,471   2.55e-3   1,471     1,416     1,385   2.40e-3   2,219
+QPSK     8.0     841     1.46e-3   841       780       803     1.39e-3   1,350
+QPSK     8.5     464     8.06e-4   464       448       429     7.45e-4   782
+QPSK     9.0     268     4.65e-4   268       268       271     4.70e-4   490
+16-QAM   10.5    3,288   5.71e-3   3,288     3,242     3,008   5.22e-3   4,175
+16-QAM   11.0    2,179   3.78e-3   2,179     2,140     1,990   3.45e-3   2,974
+16-QAM   11.5    1,449   2.52e-3   1,449     1,421     1,313   2.28e-3   2,011
+16-QAM   12.0    843     1.46e-3   843       858       763     1.32e-3   1,277
+16-QAM   12.5    685     1.19e-3   685       664       606     1.05e-3   878
+16-QAM   13.0    326     5.66e-4   326       332       292     5.07e-4   503
+=======  ======  ======  ========  ========  ========  ======  ========  ==============
 
 The points at a BER of 1e-3 and the outcome are given in the following
-table.
+table, with the RTL loss of commit 2f53331 for comparison.
 
-=======  ========  ========  ==========  ===================  ===
-Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
-=======  ========  ========  ==========  ===================  ===
-QPSK     8.26 dB   8.32 dB   +0.05 dB    +0.03 to +0.08 dB    yes
-16-QAM   12.53 dB  12.62 dB  +0.08 dB    +0.06 to +0.12 dB    yes
-=======  ========  ========  ==========  ===================  ===
+=======  ========  ========  ==========  ===================  ==========  ===
+Mapping  Float     RTL       RTL loss    5 to 95 % interval   RTL loss,   Met
+                                                              2f53331
+=======  ========  ========  ==========  ===================  ==========  ===
+QPSK     8.26 dB   8.32 dB   +0.05 dB    +0.03 to +0.08 dB    +0.05 dB    yes
+16-QAM   12.53 dB  12.62 dB  +0.08 dB    +0.06 to +0.12 dB    +0.08 dB    yes
+=======  ========  ========  ==========  ===================  ==========  ===
 
-Both mappings meet the target. At every point the RTL also made fewer bit
-errors than the float receiver with the noise raised by 0.5 dB. On the
-frozen RTL the losses were +0.01 dB (QPSK) and +0.07 dB (16-QAM), with
-intervals of -0.02 to +0.03 dB and +0.04 to +0.10 dB. With the three-pilot sum
-the RTL made up to 8 % more errors at the QPSK points and up to 3 % more
-at the 16-QAM points, where two points also had fewer. The 16-QAM
-curves of both receivers flatten between 12 and 12.5 dB, so its
-interpolated points depend more on the point spacing than the QPSK ones.
-An earlier run on the working tree at commit 90adc78, with the float
-receiver before its carrier unwrapping and drift steps, gave +0.00 dB
-(QPSK) and +0.11 dB (16-QAM) on the same seeds.
+On 80cc7e8 the RTL made exactly the bit errors of 2f53331 at all 12
+points, so no figure moved. The bit errors of the two commits were
+compared per point, not frame by frame. Both mappings meet the target, and
+at every point the RTL also made fewer bit errors than the float receiver
+with the noise raised by 0.5 dB. On the frozen RTL the losses were +0.01
+dB (QPSK) and +0.07 dB (16-QAM), with intervals of -0.02 to +0.03 dB and
++0.04 to +0.10 dB. With the three-pilot sum the RTL made up to 8 % more
+errors at the QPSK points and up to 3 % more at the 16-QAM points, where
+two points also had fewer. The 16-QAM curves of both receivers flatten
+between 12 and 12.5 dB, so its interpolated points depend more on the
+point spacing than the QPSK ones. An earlier run on the working tree at
+commit 90adc78, with the float receiver before its carrier unwrapping and
+drift steps, gave +0.00 dB (QPSK) and +0.11 dB (16-QAM) on the same seeds.
 
 4.4 Results at the clock-offset limit
 -------------------------------------
@@ -457,59 +525,63 @@ Scoring                   dv/scripts/ber_compare.py --conditions
                           qpsk:20:-20,16qam:20:-20,qpsk:-20:20
 ========================  =================================================
 
-The run (make target-ber-offset) was made from 23:26 to 23:55 UTC on a
-clone of commit 2f53331 (rtl tree 56aa810), with 3 simulations and then 3
-float decodes in parallel on a machine shared with other runs. All 52
-runs passed, every frame of both receivers was delivered with a good
-header, and the amplifier gain was still from the first estimate pair to
-the end of every frame. The float receiver's counts were those of the
-run on the frozen RTL (commit 70d2620, rtl tree 5dbc5c1, from 20:00 to
-20:44 UTC) at every point. It found the drift between the devices within
-0.1 ppm of 40 ppm on every frame. The points are given in the following
-table, with the RTL errors of the frozen RTL for comparison. The last
-column is the float receiver on the same samples with the noise raised by
-0.5 dB.
+The run on the present RTL (make target-ber-offset) was made on
+2026-12-21 from 15:19 to 15:45 UTC on commit 80cc7e8, with 3 simulations
+and then 3 float decodes in parallel on a machine shared with other runs.
+All 52 runs passed, every frame of both receivers was delivered with a
+good header, and the amplifier gain was still from the first estimate
+pair to the end of every frame. The float receiver found the drift
+between the devices within 0.1 ppm of 40 ppm on every frame. The points
+are given in the following table, with the RTL errors of commit 2f53331
+(rtl tree 56aa810, run from 23:26 to 23:55 UTC) and of the frozen RTL
+(commit 70d2620, rtl tree 5dbc5c1, run from 20:00 to 20:44 UTC) for
+comparison. The float receiver's counts were the same on the three
+commits at every point. The last column is the float receiver on the
+same samples with the noise raised by 0.5 dB.
 
-=======  =======  ======  ======  ========  ========  ======  ========  ==============
-A, B     Mapping  Eb/N0   RTL     RTL BER   RTL       Float   Float     Float errors,
-(ppm)                     errors            errors,   errors  BER       noise +0.5 dB
-                                            70d2620
-=======  =======  ======  ======  ========  ========  ======  ========  ==============
-+20,-20  QPSK     7.5     1,075   2.80e-3   1,040     966     2.52e-3   1,592
-+20,-20  QPSK     8.0     635     1.65e-3   601       537     1.40e-3   898
-+20,-20  QPSK     8.5     348     9.06e-4   329       294     7.66e-4   520
-+20,-20  QPSK     9.0     201     5.23e-4   181       160     4.17e-4   319
-+20,-20  16-QAM   11.5    971     2.53e-3   951       845     2.20e-3   1,312
-+20,-20  16-QAM   12.0    639     1.66e-3   631       537     1.40e-3   795
-+20,-20  16-QAM   12.5    373     9.71e-4   341       311     8.10e-4   496
-+20,-20  16-QAM   13.0    279     7.27e-4   264       245     6.38e-4   371
-+20,-20  16-QAM   13.5    131     3.41e-4   118       95      2.47e-4   179
--20,+20  QPSK     7.5     1,005   2.62e-3   969       892     2.32e-3   1,492
--20,+20  QPSK     8.0     565     1.47e-3   554       491     1.28e-3   835
--20,+20  QPSK     8.5     347     9.04e-4   323       304     7.92e-4   511
--20,+20  QPSK     9.0     176     4.58e-4   162       149     3.88e-4   282
-=======  =======  ======  ======  ========  ========  ======  ========  ==============
+=======  =======  ======  ======  ========  ========  ========  ======  ========  ==============
+A, B     Mapping  Eb/N0   RTL     RTL BER   RTL       RTL       Float   Float     Float errors,
+(ppm)                     errors            errors,   errors,   errors  BER       noise +0.5 dB
+                                            2f53331   70d2620
+=======  =======  ======  ======  ========  ========  ========  ======  ========  ==============
++20,-20  QPSK     7.5     1,075   2.80e-3   1,075     1,040     966     2.52e-3   1,592
++20,-20  QPSK     8.0     635     1.65e-3   635       601       537     1.40e-3   898
++20,-20  QPSK     8.5     348     9.06e-4   348       329       294     7.66e-4   520
++20,-20  QPSK     9.0     201     5.23e-4   201       181       160     4.17e-4   319
++20,-20  16-QAM   11.5    971     2.53e-3   971       951       845     2.20e-3   1,312
++20,-20  16-QAM   12.0    639     1.66e-3   639       631       537     1.40e-3   795
++20,-20  16-QAM   12.5    373     9.71e-4   373       341       311     8.10e-4   496
++20,-20  16-QAM   13.0    279     7.27e-4   279       264       245     6.38e-4   371
++20,-20  16-QAM   13.5    131     3.41e-4   131       118       95      2.47e-4   179
+-20,+20  QPSK     7.5     1,005   2.62e-3   1,005     969       892     2.32e-3   1,492
+-20,+20  QPSK     8.0     565     1.47e-3   565       554       491     1.28e-3   835
+-20,+20  QPSK     8.5     347     9.04e-4   347       323       304     7.92e-4   511
+-20,+20  QPSK     9.0     176     4.58e-4   176       162       149     3.88e-4   282
+=======  =======  ======  ======  ========  ========  ========  ======  ========  ==============
 
 The points at a BER of 1e-3 and the outcome are given in the following
-table.
+table, with the RTL loss of commit 2f53331 for comparison.
 
-=======  =======  ========  ========  ==========  ===================  ===
-A, B     Mapping  Float     RTL       RTL loss    5 to 95 % interval   Met
-(ppm)
-=======  =======  ========  ========  ==========  ===================  ===
-+20,-20  QPSK     8.28 dB   8.42 dB   +0.14 dB    +0.10 to +0.19 dB    yes
-+20,-20  16-QAM   12.31 dB  12.47 dB  +0.17 dB    +0.11 to +0.25 dB    yes
--20,+20  QPSK     8.26 dB   8.40 dB   +0.14 dB    +0.09 to +0.22 dB    yes
-=======  =======  ========  ========  ==========  ===================  ===
+=======  =======  ========  ========  ==========  ===================  ==========  ===
+A, B     Mapping  Float     RTL       RTL loss    5 to 95 % interval   RTL loss,   Met
+(ppm)                                                                  2f53331
+=======  =======  ========  ========  ==========  ===================  ==========  ===
++20,-20  QPSK     8.28 dB   8.42 dB   +0.14 dB    +0.10 to +0.19 dB    +0.14 dB    yes
++20,-20  16-QAM   12.31 dB  12.47 dB  +0.17 dB    +0.11 to +0.25 dB    +0.17 dB    yes
+-20,+20  QPSK     8.26 dB   8.40 dB   +0.14 dB    +0.09 to +0.22 dB    +0.14 dB    yes
+=======  =======  ========  ========  ==========  ===================  ==========  ===
 
 All three rows meet the target, and at every point the RTL made fewer bit
-errors than the float receiver with the noise raised by 0.5 dB. On the
-frozen RTL the losses were +0.09, +0.10 and +0.08 dB. The three-pilot sum
-raised the RTL's errors at every point, by 1 to 11 %, and the losses by
-0.05 to 0.07 dB. The float receiver's crossings lie within 0.15 dB of its
-0 ppm crossings of section 4.3, so its drift tracking costs it no
-measurable loss. 416 frames were decoded by each receiver, 32 per point,
-which puts 200 to 1,000 bit errors into the points around 1e-3.
+errors than the float receiver with the noise raised by 0.5 dB. On
+80cc7e8 the RTL made exactly the bit errors of 2f53331 at all 13 points,
+so no figure moved. The bit errors of the two commits were compared per
+point, not frame by frame. On the frozen RTL the losses were +0.09, +0.10
+and +0.08 dB. The three-pilot sum of 2f53331 raised the RTL's errors at
+every point, by 1 to 11 %, and the losses by 0.05 to 0.07 dB. The float
+receiver's crossings lie within 0.15 dB of its 0 ppm crossings of section
+4.3, so its drift tracking costs it no measurable loss. 416 frames were
+decoded by each receiver, 32 per point, which puts 200 to 1,000 bit
+errors into the points around 1e-3.
 
 4.5 Short runs
 --------------
@@ -586,17 +658,17 @@ RTL                                 RTL failed  Both fail  RTL alone   Float alo
 2f53331                             17          9          8           0
 ==================================  ==========  =========  ==========  ==========
 
-Of the 11 frames that only the earlier RTL failed, the present one decodes
-5 and still fails 6. It also fails two frames that the earlier RTL decoded
-(frame 23 of seed 10029 and frame 29 of seed 10031) and frame 24 of seed
-10010, which the float receiver fails as well.
+Of the 11 frames that only the earlier RTL failed, the RTL of 2f53331
+decodes 5 and still fails 6. It also fails two frames that the earlier RTL
+decoded (frame 23 of seed 10029 and frame 29 of seed 10031) and frame 24
+of seed 10010, which the float receiver fails as well.
 
 5.3 Cause of the RTL's extra failures
 -------------------------------------
 
 The RTL errs where the converters have already brought a symbol near a
 decision boundary, with a larger error of its own than the float
-receiver's. In 7 of the 8 frames that only the present RTL fails, its
+receiver's. In 7 of the 8 frames that only the RTL of 2f53331 fails, its
 wrong bit is the payload bit with the smallest float soft value of the
 frame, and all 17 of its failures lie among the 636 frames whose smallest
 float soft value, relative to the frame's median, is lowest (17 of 19 and
@@ -748,8 +820,10 @@ lies more than one sample ahead of or behind the true time.
 
 The points were measured on commit 4505a55, whose correlator takes the
 energy reference as the larger parity sum of the STS unit description,
-section 4.1, with 10 runs of 10 frames each on seeds 3001 to 3610. The
-results are given in the following table. STS_DIFF is given in 1/64 sample
+section 4.1, and again on the present RTL of commit 80cc7e8, on
+2026-12-21 from 16:21 to 16:32 UTC with three simulations at a time,
+each with 10 runs of 10 frames on seeds 3001 to 3610. Both commits gave
+every figure of the following table, digit for digit, so none moved. STS_DIFF is given in 1/64 sample
 (15.65 ps) over the frames with an STS path, and p95 is the 95th
 percentile of its magnitude. The requirements set no target for these
 figures.
@@ -780,8 +854,12 @@ segment and -15 dB the first path's lag power lies near the threshold of
 In the eleventh frame (seed 3204) the STS path was 29 units and the RX
 timestamp 10 units from the true time, and their difference of 39 units
 passed STS_TOL. Every frame was delivered, and make target-sts reported no
-failed run. The measurement took about 7 minutes with three simulations at
-a time.
+failed run on either commit. The measurement took about 7 minutes on
+4505a55 and 10.4 minutes on 80cc7e8 on a machine shared with other runs.
+On 80cc7e8 one of the failed frames of that point (seed 3206, frame 0)
+also carried SHORT_EST, which tb_sts_targets does not count as an error.
+The flags of the run on 4505a55 were not recorded here, so this frame is
+not compared.
 
 The same points were measured before the energy reference changed, on
 commits 82f29f1 and d527e7e, with the energy at lag zero. They gave the
@@ -834,25 +912,28 @@ Clock offsets             A +10 ppm, B -10 ppm
 7.2 Results
 -----------
 
-The run was made on 2026-12-21 from 03:12 to 03:18 UTC on the clone of
-section 2 (commit 8d8f56f), with 3 simulations in parallel, and took
-348 s. All 12 runs passed. The results are given in the following table,
-with the release RTL (commit 70d2620) for comparison, where the count of
-commits inside a frame was not recorded.
+The run on the present RTL was made on 2026-12-21 from 15:10 to 15:19 UTC
+on commit 80cc7e8, with 3 simulations in parallel on a machine shared with
+other runs, and took 551 s. All 12 runs passed. The results are given in
+the following table, with those of commit 8d8f56f (run from 03:12 to
+03:18 UTC, 348 s, the same figures on 16b4fbf) and of the release RTL
+(commit 70d2620), where the count of commits inside a frame was not
+recorded.
 
-==========================================  ===========  ===========
-Figure                                      70d2620      8d8f56f
-==========================================  ===========  ===========
-Frames delivered good                       1,008        1,008
-Delayed starts on their programmed sample   1,008        1,008
-Frames after an abort, received good        151 of 151   151 of 151
-Timed commits due inside a frame            -            211
-Frames that mixed generations               0            0
-==========================================  ===========  ===========
+==========================================  ===========  ===========  ===========
+Figure                                      70d2620      8d8f56f      80cc7e8
+==========================================  ===========  ===========  ===========
+Frames delivered good                       1,008        1,008        1,008
+Delayed starts on their programmed sample   1,008        1,008        1,008
+Frames after an abort, received good        151 of 151   151 of 151   151 of 151
+Timed commits due inside a frame            -            211          211
+Frames that mixed generations               0            0            0
+==========================================  ===========  ===========  ===========
 
-On 8d8f56f every frame was delivered with flags 0 and its payload intact,
-each frame that arrived at the re-arm limit after an abort was received,
-and the testbench counted no generation or commit-rule error.
+On 80cc7e8, as on 8d8f56f, every frame was delivered with flags 0 and its
+payload intact, each frame that arrived at the re-arm limit after an
+abort was received, and the testbench counted no generation or
+commit-rule error. No figure moved.
 
 8 Angle of arrival
 ==================
@@ -896,8 +977,14 @@ The points were measured on commit 3e29f87 on 2026-12-21 from 05:05 to
 All 32 runs passed. An earlier run on commit b2e734f, before the changes
 of the STS first-path unit (6a6815a) and the host's write strobes
 (123be21), from 03:48 to 04:01 UTC, wrote the same 1,088 lines of results,
-byte for byte. The results are given in the following table, with every
-error in degrees. p95 is the 95th percentile of the angle error's
+byte for byte. The present RTL of commit 80cc7e8 was measured on
+2026-12-21 from 16:32 to 16:37 UTC, 5.0 minutes with three simulations at
+a time (AOA_JOBS=3). All 32 runs passed, the runs wrote 1,088 lines of
+results, and every figure of the following table and the calibration runs'
+frame counts, COHERENCE and MEAN errors below came out as on 3e29f87,
+digit for digit, so none moved. The lines of the two commits were not
+compared byte for byte. The results are given in the following table, with
+every error in degrees. p95 is the 95th percentile of the angle error's
 magnitude. The requirements set no target for these figures.
 
 ======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
@@ -934,15 +1021,17 @@ check found in every frame.
 The following are open for the measured targets.
 
 * make target-ts-multipath reports two failed runs on the present RTL
-  (commit 8d8f56f), because two of its 300 frames, with B at -17 and
-  -18 ppm, carry a SHORT_EST flag from the estimate (section 3.2). The
+  (commit 80cc7e8), as on 8d8f56f and 16b4fbf, because two of its 300
+  frames (seed 2006, frame 9, and seed 2021, frame 8, with B at -18 and
+  -17 ppm) carry a SHORT_EST flag from the estimate (section 3.2). The
   timestamps of these frames are valid and scored. On the release RTL
   three of its frames and two frames of make target-ts-offset at +20,
   -20 ppm carried the flag.
-* make target-ts-offset fails on the present RTL, because one frame of
-  100 at 0, 0 ppm (seed 4008, frame 1) left no packet after B acquired
-  its preamble and found no SFD (section 3.3). The same frame was lost on
-  commit 82e2a46. The RMS error of every pair is under the limit.
+* make target-ts-offset fails on the present RTL (commit 80cc7e8), as on
+  8d8f56f and 16b4fbf, because one frame of 100 at 0, 0 ppm (seed 4008,
+  frame 1) left no packet after B acquired its preamble and found no SFD
+  (section 3.3). The same frame was lost on commit 82e2a46. The RMS error
+  of every pair is under the limit.
 * The first-path spread correction covers a spread of up to 1.5 samples
   with at most one bin step in the estimate (first-path unit
   description, section 5). Frames with more steps, such as N_cir 64 at
@@ -969,7 +1058,8 @@ The following are open for the measured targets.
   draws (section 6.2), so the cause is not settled.
 * With one STS segment at -15 dB per sample, the STS check misses a first
   path 6 dB below the strongest in about one frame in ten, and the frame
-  fails (section 6.2).
+  fails (section 6.2). On commit 80cc7e8 one of these frames also carried
+  SHORT_EST, which tb_sts_targets does not count as an error.
 * The full runs of the targets are not part of CI. Their short versions
   in dv/tests/targets.yaml apply the same limits to four frames each (the
   timestamp runs) or three frames each (the BER runs) and run in make
