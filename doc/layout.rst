@@ -182,46 +182,26 @@ mub_rake  left edge                         u_store rows 0 to 2
 4 Results by unit
 =================
 
-Seven units were laid out from commit e3fdda0 (RTL tree a8ee440), the
-RTL with the angle-of-arrival unit, by make pnr-UNIT in one clone of the
-repository, from 05:01 UTC on a shared machine. They ran side by side on
-at most four cores, each on one core (PNR_CORES=1) and mub_sts on two.
-Cells are the placed standard cells without fill, tap and decap cells,
-and every die is square.
+Every unit is laid out from the present RTL (RTL tree a81d93f, commit
+ad0b120 and later) or from an earlier commit whose RTL of that unit and
+of the package is the same, by make pnr-UNIT in a clone of the
+repository on a shared machine. Cells are the placed standard cells
+without fill, tap and decap cells, and every die is square. The commit
+of each row is the export that the layout read, as follows:
 
-On commit e3fdda0 the first attempts at mub_acq and mub_rake ended their
-route with 3 and 36 router violations (section 7.4). mub_cir, mub_acq and
-mub_rake were then laid out from commit b7aeed1 (RTL tree eb14a5f) by
-make pnr-UNIT, one at a time, mub_cir and mub_acq on two cores
-(PNR_CORES=2) and mub_rake on three, mub_acq and mub_rake with the M5
-keep-out of section 3 and mub_rake with the cell padding of section 2.
-Commit b7aeed1 differs from e3fdda0 in the RTL only by assertion code of
-mub_aoa that synthesis does not read, so the RTL of these units is that
-of commit e3fdda0.
-
-The RTL of mub_aoa, mub_sts, mub_host and mub_rx changed for the
-angle-of-arrival unit. The own RTL of the other six units did not change
-since commit 9ca036b, but their configuration port (i_cfg) grew from 131
-to 132 bits with the AoA mode. Synthesized again from commit e3fdda0 by
-the layout's synthesis step, the six keep their registers, and their
-cells differ from those laid out on commit 9ca036b by 0.1% to 1.8%
-(mub_fe 10,138 against 10,318 cells), so each of them has a new netlist.
-
-Before the last changes of mub_sts and mub_host, the four changed units
-were laid out from commit 5d31259 (RTL tree 676830f) on three cores. All
-four routed with no violation and no open net, with positive slack at
-both corners and a routed netlist equal to the RTL. They are given in the
-following table.
-
-========  ========  ========  ========  =======  =======
-Unit      Placed    Setup WC  Setup BC  Hold WC  Hold BC
-          cells     (ps)      (ps)      (ps)     (ps)
-========  ========  ========  ========  =======  =======
-mub_aoa   13,588    932.3     1,037.2   25.8     14.9
-mub_host  16,780    485.9     834.7     38.2     6.3
-mub_rx    21,581    1,409.9   1,589.9   39.0     5.2
-mub_sts   101,266   949.1     1,062.3   35.9     8.5
-========  ========  ========  ========  =======  =======
+* mub_fe, mub_rx, mub_tx and mub_sts on commit e3fdda0 (RTL tree
+  a8ee440), from 05:01 UTC, each on one core (PNR_CORES=1) and mub_sts on
+  two. The RTL of these units and of the package did not change since.
+* mub_cir on commit b7aeed1 (RTL tree eb14a5f) on two cores. Commit
+  b7aeed1 differs from e3fdda0 in the RTL only by assertion code of
+  mub_aoa that synthesis does not read.
+* mub_host, mub_aoa and mub_fp on commit 58a9663, whose RTL differs from
+  the present one only in mub_rake, one at a time on two cores from 14:48
+  UTC.
+* mub_acq and mub_rake on commit ad0b120 with the flow settings of commit
+  1343d84 (the M5 keep-out of section 3 and the cell padding of section
+  2), side by side from 16:07 UTC, mub_acq on two cores and mub_rake on
+  three.
 
 The size and route of each unit are given in the following table.
 
@@ -230,15 +210,15 @@ Unit      Commit   Placed    Macros  Die side  Router      Open   Flow      Core
                    cells             (um)      violations  nets   time (s)
 ========  =======  ========  ======  ========  ==========  =====  ========  =====
 mub_fe    e3fdda0  10,903    0       60.80     0           0      94        1
-mub_aoa   e3fdda0  13,588    0       65.03     0           0      167       1
-mub_host  e3fdda0  17,207    0       73.53     0           0      124       1
+mub_aoa   58a9663  12,656    0       63.26     0           0      75        2
+mub_host  58a9663  17,002    0       73.11     0           0      82        2
 mub_rx    e3fdda0  21,581    8       109.32    0           0      194       1
 mub_tx    e3fdda0  42,720    8       122.46    0           0      1,112     1
 mub_cir   b7aeed1  60,871    24      180.70    0           0      422       2
-mub_fp    e3fdda0  53,816    0       137.08    0           0      327       1
-mub_acq   b7aeed1  74,814    20      224.10    0           0      480       2
+mub_fp    58a9663  54,439    0       137.21    0           0      231       2
+mub_acq   ad0b120  73,313    20      224.10    0           0      385       2
 mub_sts   e3fdda0  100,982   0       175.81    0           0      309       2
-mub_rake  b7aeed1  135,594   6       233.34    0           0      1,310     3
+mub_rake  ad0b120  136,016   6       233.34    0           0      1,425     3
 ========  =======  ========  ======  ========  ==========  =====  ========  =====
 
 The worst slack in ps at each corner, from extracted wires with the clock
@@ -250,15 +230,15 @@ Unit      Commit   Setup WC  Hold WC  Setup BC  Hold BC  Equivalence   Check
                                                                        time (s)
 ========  =======  ========  =======  ========  =======  ============  =========
 mub_fe    e3fdda0  1,467.8   37.4     1,774.8   5.7      equal         23
-mub_aoa   e3fdda0  932.3     25.8     1,037.2   14.9     equal         46
-mub_host  e3fdda0  604.9     40.3     884.6     9.6      equal         32
+mub_aoa   58a9663  799.9     44.0     974.3     15.6     equal         25
+mub_host  58a9663  630.8     30.3     892.2     11.0     equal         10
 mub_rx    e3fdda0  1,409.9   39.0     1,589.9   5.2      equal         22
 mub_tx    e3fdda0  691.4     38.3     1,294.0   7.5      equal         42
 mub_cir   b7aeed1  1,188.3   10.2     1,664.7   2.8      equal         36
-mub_fp    e3fdda0  1,419.6   38.1     1,758.3   5.6      equal         1,146
-mub_acq   b7aeed1  646.7     19.9     1,420.9   3.9      equal         224
+mub_fp    58a9663  1,457.2   38.3     1,780.4   6.9      equal         435
+mub_acq   ad0b120  687.0     28.0     1,430.0   5.9      equal         86
 mub_sts   e3fdda0  787.0     42.9     977.0     7.5      equal         525
-mub_rake  b7aeed1  10.4      11.0     1,114.5   4.5      equal         254
+mub_rake  ad0b120  2.5       16.1     1,107.6   6.7      equal         109
 ========  =======  ========  =======  ========  =======  ============  =========
 
 Every unit meets the requirements of the release: every net is routed
@@ -266,14 +246,20 @@ with no router violation, setup and hold slack from extracted wires is
 positive at both corners, and the routed netlist is equal to the RTL. The
 flow time is the wall time of the layout flow on a machine shared with
 other jobs (a load average of 7 to 24 during these runs), and varies with
-its load. mub_acq and mub_rake met their figures at the fourth attempt on
-this RTL (section 7.4).
+its load. mub_acq and mub_rake routed clean at their first attempt on the
+present RTL, with the settings that their fourth attempts on commit
+b7aeed1 found (section 7.4). An earlier run of mub_acq on commit 58a9663,
+with router seed 2 and no keep-out, also routed clean (setup 704.9 and
+1,431.2 ps, hold 29.5 and 5.6 ps, equal), and is not the row above
+because the keep-out is now set for the unit.
 
 The worst setup path of mub_rake at the slow corner runs from the input
-i_rxhdr into end_blocks_r, with 10.4 ps of slack (111.2 ps in the layout
-of commit 9ca036b), and starts after the input budget of 30% of the
-period (Mirabilite-UWB synthesis and timing, section 3). The worst setup
-path of mub_sts on commit e3fdda0 runs from the input i_tl to the output
+i_rxhdr into end_blocks_r, with 2.5 ps of slack (10.4 ps on the RTL of
+commit b7aeed1 and 111.2 ps in the layout of commit 9ca036b), and starts
+after the input budget of 30% of the period (Mirabilite-UWB synthesis and
+timing, section 3). The hold repair of mub_rake added 17,384 buffers after
+clock tree synthesis and 918 after global routing. The worst setup path
+of mub_sts on commit e3fdda0 runs from the input i_tl to the output
 o_lag, with 787.0 ps of slack, and carries the budgets of both ports.
 
 5 Equivalence

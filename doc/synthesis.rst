@@ -126,17 +126,18 @@ error of the synthesis run.
 5 Results
 =========
 
-The rows of mub_top, mub_aoa, mub_sts, mub_host and mub_rx are measured
-on commit e3fdda0 of 2026-12-21 (RTL tree a8ee440), the RTL with the
-angle-of-arrival unit, from one clone of the repository with one
-synthesis thread (SYNTH_THREADS=1) on a shared machine. The row of
-mub_top is measured by make synth from 05:01 UTC, and the unit rows by
-make synth-UNIT from 05:05 UTC. The rows of the other six units are those
-of make synth-units on commit 353e408, run from 00:09 UTC with two
-threads, and were not measured again. Their own RTL did not change since,
-but their configuration port grew by one bit with the AoA mode. The
-layout synthesized them again on commit e3fdda0 with the same script,
-with the same registers and cells that differ by up to 1.8%
+The rows of mub_top, mub_host, mub_acq, mub_fp, mub_rake and mub_aoa are
+measured on commit ad0b120 of 2026-12-21 (RTL tree a81d93f), the present
+RTL, from one clone of the repository on a shared machine. The row of
+mub_top is measured by make synth from 15:30 UTC with two synthesis
+threads, and the unit rows by make synth-UNIT from 16:08 UTC with one.
+The rows of mub_rx and mub_sts are those of make synth-UNIT on commit
+e3fdda0, and the rows of mub_tx, mub_fe and mub_cir those of make
+synth-units on commit 353e408. The RTL of these five units and the
+package did not change since, apart from the configuration port of
+mub_tx, mub_fe and mub_cir, which grew by one bit with the AoA mode. The
+layout synthesized those three again on commit e3fdda0 with the same
+script, with the same registers and cells that differ by up to 1.8%
 (Mirabilite-UWB layout and sign-off, section 4).
 
 Setup slack is the synthesis tool's static timing of the netlist at the slow
@@ -149,65 +150,66 @@ given in the following table.
 Block     Commit   Cells      Registers  Area (um2)  Setup WNS  Hold WNS
                                                      (ps)       (ps)
 ========  =======  =========  =========  ==========  =========  =========
-mub_host  e3fdda0  14,184     3,185      1,933.5     770.1      38.4
+mub_host  ad0b120  13,968     3,189      1,910.3     761.9      38.4
 mub_tx    353e408  36,126     6,433      6,903.6     1,193.7    32.3
 mub_fe    353e408  10,138     1,210      1,266.1     1,373.3    17.5
-mub_acq   353e408  64,248     15,706     14,835.5    621.3      19.7
+mub_acq   ad0b120  63,239     15,707     14,733.6    1,008.9    18.9
 mub_cir   353e408  41,906     8,123      12,314.7    1,428.9    7.8
-mub_fp    353e408  49,759     8,860      7,095.5     1,298.5    21.6
-mub_rake  353e408  109,870    23,373     17,354.3    93.2       31.3
+mub_fp    ad0b120  49,681     8,881      7,098.2     1,326.9    21.6
+mub_rake  ad0b120  110,552    23,532     17,458.9    107.7      31.3
 mub_rx    e3fdda0  16,618     4,283      4,645.9     1,511.2    -0.1
 mub_sts   e3fdda0  93,165     11,087     11,807.4    946.0      19.3
-mub_aoa   e3fdda0  12,430     1,074      1,492.0     949.4      38.4
-mub_top   e3fdda0  433,698    83,160     78,481.9    724.5      17.5
+mub_aoa   ad0b120  11,519     1,074      1,406.8     825.6      37.8
+mub_top   ad0b120  455,651    83,348     80,985.9    569.1      17.5
 ========  =======  =========  =========  ==========  =========  =========
 
-The area includes the 66 macros of mub_top. On commit 9ca036b, before the
-angle-of-arrival unit, the same run gave mub_top 398,617 cells, 77,094
-registers and 73,625.7 um2, with 713.3 ps of setup slack. The 6,066
-registers added since then are those of the four units whose RTL changed,
-within one register: mub_sts gained 4,590 with its second correlator,
-mub_aoa brings 1,074, mub_rx gained 269 and mub_host 134. The cells of
-mub_top grew by 35,081, less than the 50,862 by which the four units grew
-when each is synthesized alone. The speed goal of the whole design aims
-at a period of its own (1,309 ps on commit e3fdda0, 1,334 ps on 9ca036b),
-so its units are not built as they are alone, and the difference was not
-traced further. mub_tx holds a second AES
-core and chip generator of its own, so mub_top holds two of each. The
-worst setup paths of mub_top are given in the following table.
+The area includes the 66 macros of mub_top. The timer's setup slack of
+mub_top on the same netlist is 760.1 ps. On commit e3fdda0, before this
+RTL's changes to the host, acquisition, rake, first-path and
+angle-of-arrival units, the same run gave 433,698 cells, 83,160
+registers and 78,481.9 um2, with 724.5 ps of setup slack. The 188
+registers added since then are within 3 of the growth of those five
+units alone (mub_rake 159, mub_fp 21, mub_host 4, mub_acq 1, mub_aoa 0
+against their e3fdda0 or 353e408 rows). The cells of mub_top grew by
+21,953, far more than the five units when each is synthesized alone,
+and this difference was not traced. On commit 9ca036b, before the
+angle-of-arrival unit, mub_top held 398,617 cells. mub_tx holds a second
+AES core and chip generator of its own, so mub_top holds two of each.
+The worst setup paths of mub_top are given in the following table.
 
 =========  =====  =================================  ==========================
 Slack      Cells  Start                              End
 =========  =====  =================================  ==========================
-724.5      13     i_paddr[2]                         o_prdata[20]
-825.4      14     i_tx_tlast                         u_tx.u_fifo.look_r[0][17]
-1,322.5    3      u_acq.u_metric.u_b_delay.g_ram     macro read address of
+569.1      5      u_acq.u_metric.u_b_delay.g_ram     macro read address of
                   .wr_addr_r[2]                      u_acq.u_golay.g_stage[7]
+                                                     and u_acq.u_metric
+                                                     .u_b_delay
+702.6      12     i_paddr[8]                         o_prdata[22]
+1,005.5    8      i_tx_tlast                         u_tx.u_fifo.look_r[0][18]
 =========  =====  =================================  ==========================
 
-The first is the APB read path, which passes from the address to the read
-data within one clock and so carries both port budgets. The third is the
-worst path between registers, from a delay-line address counter of
-mub_acq to the read address of a macro (equal counters of several delay
-lines are merged in synthesis). The worst path of a unit alone, on
-commit 353e408, is in mub_rake, from the input i_rxhdr into end_blocks_r
-(36 cells), with 93.2 ps of slack after the input budget of 30% of the
-period. Its worst path between registers runs into the pilot loop
-(u_track.sin_r to u_track.p_as_r, 44 cells), with 186.8 ps. The worst path of mub_sts
-alone is an input-to-output path (946.0 ps), and its worst path between
-registers runs from the pair sums of the second correlator into its
-energy (u_corr_other.pair_re_r to u_corr_other.energy_odd_r, 29 cells),
-with 1,862.7 ps. The worst path of mub_aoa alone is also an
-input-to-output path (949.4 ps), and its worst path between registers
-(u_phase.spacing_r to u_phase.space_hi_r, 22 cells) has 1,992.5 ps. The
-hold slack of -0.1 ps in mub_rx alone (total -3.8 ps) is within the
-accuracy of a timing without wires and does not appear in mub_top or in
-the layout of mub_rx (Mirabilite-UWB layout and sign-off, section 4).
+The first is the worst path between registers, from a delay-line address
+counter of mub_acq to the read address of two macros. Synthesis merges
+the counters of several delay lines that count alike from reset, also
+across units (the same counter drives u_rake.u_store.wr_addr_r), so the
+counter drives many loads. On commit e3fdda0 this path had 1,322.5 ps of
+slack, and why it lost 753 ps was not traced. The second is the APB read
+path, which passes from the address to the read data within one clock
+and so carries both port budgets. The worst path of a unit alone is in
+mub_rake, from the input i_rxhdr into end_blocks_r, with 107.7 ps of
+slack after the input budget of 30% of the period. The worst path of
+mub_sts alone, on commit e3fdda0, is an input-to-output path (946.0 ps),
+and its worst path between registers runs from the pair sums of the
+second correlator into its energy (u_corr_other.pair_re_r to
+u_corr_other.energy_odd_r, 29 cells), with 1,862.7 ps. The hold slack of
+-0.1 ps in mub_rx alone (total -3.8 ps) is within the accuracy of a
+timing without wires and does not appear in mub_top or in the layout of
+mub_rx (Mirabilite-UWB layout and sign-off, section 4).
 
 6 Structural checks
 ===================
 
-The netlist of mub_top on commit e3fdda0 holds no latch and no
+The netlist of mub_top on commit ad0b120 holds no latch and no
 combinational loop, and no array of flops exceeds 4,096 bits. Flop arrays
 are found by instance name, so a large store written as many separately
 named registers would not be found. The largest arrays of flops are given
@@ -239,6 +241,6 @@ each unit and the last on the netlist of mub_top.
 * the equivalence check of the netlist against the RTL;
 * simulation of the netlist.
 
-make synth-UNIT of mub_fe, mub_tx, mub_acq, mub_cir, mub_fp and mub_rake
-was not run on commit e3fdda0, so their rows in section 5 are those of
-commit 353e408.
+make synth-UNIT of mub_fe, mub_tx, mub_cir, mub_rx and mub_sts was not
+run on commit ad0b120, so their rows in section 5 are those of the
+commits given there.
