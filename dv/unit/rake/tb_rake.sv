@@ -178,7 +178,8 @@ module tb_rake;
     for (int b = 2; b < fr.blocks; b++) begin
       real value;
       value = phase + 512.0 * real'(b - 1) * step - real'(grid);
-      if ($abs($abs(value) - 0.5) < 1.0e-3) return 0;
+      if (value > 0.5 - 1.0e-3 && value < 0.5 + 1.0e-3) return 0;
+      if (value > -0.5 - 1.0e-3 && value < -0.5 + 1.0e-3) return 0;
       if (value >= 0.5 && rate >= 0) begin
         grid++;
         plan_blocks.push_back(b);
