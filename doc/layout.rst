@@ -309,23 +309,24 @@ control outputs are o_pready, o_pslverr, o_irq, o_tx_tready,
 o_rx_tvalid, o_dac_valid, o_rf_tx_en, o_rf_rx_en, o_gain and o_ant_sel.
 
 The results are given in the following table, measured by make pnr-gate
-on commit e3fdda0 (RTL tree a8ee440) from a clone of the repository, from
-05:07 UTC on a shared machine. The netlist is identical byte for byte to
-that of make synth on the same commit.
+on commit ad0b120 (RTL tree a81d93f, the present RTL) from a clone of the
+repository, from 15:31 UTC on a shared machine. The netlist is identical
+byte for byte to that of make synth on the same commit.
 
 =====================================  ===============  =======  ==========
 Check                                  Netlist          Result   Run time
 =====================================  ===============  =======  ==========
-top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   6 s
-                                       433,698 cells
-start from X (pnr-gate-xstart)         the same         passed   3 s
+top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   8 s
+                                       455,651 cells
+start from X (pnr-gate-xstart)         the same         passed   4 s
 =====================================  ===============  =======  ==========
 
 In the start from X, every control output was known from the first clock
 of reset on, held the values of the interface specification in the clock
 in which i_rst_n rose and stayed known through the 64 idle clocks.
 
-The same checks passed on commit 9ca036b on a netlist of 398,617 cells,
+The same checks passed on commit e3fdda0 on a netlist of 433,698 cells,
+on commit 9ca036b on one of 398,617 cells,
 on commit 353e408 on one of 382,504 cells, and on commit 70d2620, the RTL
 of release 1.0, on one of 320,343 cells.
 
@@ -594,8 +595,8 @@ The following are open, each with its reason.
   shared tie cells of syn/macro_placement.py (SHARED_TIES) are off and
   their effect on the route was not measured. They were tried on the floorplan of mub_rx
   only (44 tie cells instead of 656).
-- Hold repair adds about 22,700 delay buffers to mub_rake, about a sixth
-  of its placed cells, because its input ports keep a minimum delay of 50
+- Hold repair adds about 18,300 delay buffers to mub_rake, about an
+  eighth of its placed cells, because its input ports keep a minimum delay of 50
   ps against the ideal clock while its own clock tree arrives 440 to 500
   ps later (section 7.3). The route needed cell padding and the M5
   keep-out to close, and two sites of padding in global placement already
@@ -603,13 +604,12 @@ The following are open, each with its reason.
   settings leave little room for a larger netlist. Whether the port
   minimum delays should count the sending unit's own clock tree is a
   matter of the constraints, which were kept.
-- The setup slack of mub_rake at the slow corner is 10.4 ps, on the path
+- The setup slack of mub_rake at the slow corner is 2.5 ps, on the path
   from i_rxhdr into end_blocks_r that starts after the input budget of
   30% of the period (section 4).
-- The hold slack at the fast corner is 2.8 to 14.9 ps. In the layouts of
-  mub_cir (2.8 ps), mub_acq (3.9 ps) and mub_rake (4.5 ps) on commit
-  b7aeed1 it is below the repair margin of 5 ps that is kept for the
-  extracted wires (section 2).
+- The hold slack at the fast corner is 2.8 to 15.6 ps. In the layout of
+  mub_cir (2.8 ps) it is below the repair margin of 5 ps that is kept for
+  the extracted wires (section 2).
 - The start from X of section 6 fails on a netlist whose cell models
   carry an unknown through reconverging logic, with no change of logic.
   It failed in this way on commit 5d31259, and a new synthesis result can
@@ -625,8 +625,8 @@ The following steps were not run:
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
 * make pnr as one run, as the units were laid out by make pnr-UNIT from
-  exports of commits e3fdda0 and b7aeed1, and make pnr-gate was run alone
-  (section 6);
+  exports of commits e3fdda0, b7aeed1, 58a9663 and ad0b120, and make
+  pnr-gate was run alone (section 6);
 * the layout flow with a second seed on any unit but mub_acq;
 * the deliberate test bugs of section 6 on the netlist of commit e3fdda0;
 * the platform's KLayout DRC deck and any LVS, so the design rules are
