@@ -503,9 +503,9 @@ top_rx_ts_clean              A to B on one noise-free path, redrawn for      Req
                              frame delivered whole, with its RX timestamp
                              within half a sample of the arrival of the
                              path's SFD reference
-top_rx_drift                 A to B on one path at -15 dB per sample with    Rake unit description, section  rx_drift_flagged
-                             the devices 40 ppm apart and carrier ratio      6, one slip at a time
-                             8.0, rate code 3 and 4-octet payloads, 16
+top_rx_drift                 A to B on one path at -15 dB per sample with    Rake unit description,           rx_drift_flagged
+                             the devices 40 ppm apart and carrier ratio      section 6, slips of every
+                             8.0, rate code 3 and 4-octet payloads, 16       finger
                              frames in continuous mode: every packet whole
                              with the sent octets or flagged, one packet at
                              most per frame, RX_COUNTS, and no rake
