@@ -111,36 +111,36 @@ known.
 =========
 
 The figures below were measured by ``make coverage`` as part of a CI run
-(.ci/run) from a fresh clone of commit 92877fd, whose RTL is that of
-release 1.0, on 20 December 2026, with eight job slots on an 8-core
-machine shared with other jobs. The first seed of every entry of the
-lists unit_acq, unit_cir, unit_fe, unit_fp, unit_host, unit_rake,
-unit_rx, unit_tx, top and integ was run, and every seed of the entry with
-a known issue, 169 runs in all. 168 runs passed and the one run of the
-known-issue entry failed as listed (section 5). The target took 30
-minutes of wall time beside the other CI steps and 3,392 processor
-seconds.
+(.ci/run) from a fresh clone of commit 2958adc, the present RTL, on 21
+December 2026, with eight job slots on an 8-core machine. The first seed
+of every entry of the lists of dv/coverage.mk was run, and every seed of
+an entry with a known issue, 297 runs in all. 294 runs passed and the
+three runs listed in dv/coverage/known_issues.txt failed as listed
+(section 5). The target took 34 minutes of wall time beside the other CI
+steps and 7,611 processor seconds. On the same data the totals without
+exclusions are 98.8% of lines (6381/6456) and 97.0% of branches
+(2772/2857).
 
 Coverage by unit, after exclusions, is given in the following table.
 
 =========  ================  ========  ================  ==========
 Unit       Lines hit/total   Line %    Branches hit/all  Branch %
 =========  ================  ========  ================  ==========
-acq        894/917           97.5      304/321           94.7
+acq        906/927           97.7      310/326           95.1
+aoa        406/406           100.0     202/202           100.0
 cir        610/610           100.0     202/203           99.5
 common     4/4               100.0     2/2               100.0
 fe         425/426           99.8      302/303           99.7
-fp         217/217           100.0     69/69             100.0
-host       483/484           99.8      193/194           99.5
-rake       842/857           98.2      337/354           95.2
-rx         683/683           100.0     266/274           97.1
-tx         629/633           99.4      238/239           99.6
-Total      4787/4831         99.1      1913/1959         97.7
+fp         219/219           100.0     71/71             100.0
+host       738/739           99.9      297/298           99.7
+rake       847/862           98.3      345/362           95.3
+rx         731/731           100.0     284/292           97.3
+sts        795/795           100.0     483/483           100.0
+tx         691/695           99.4      265/266           99.6
+Total      6372/6414         99.3      2763/2808         98.4
 =========  ================  ========  ================  ==========
 
-Without exclusions the totals are 4796/4870 lines (98.5%) and 1922/2005
-branches (95.9%). All 89 cover points listed by entries of top.yaml
-were hit.
+All 158 cover points listed by the entries of these lists were hit.
 
 4.1 Lowest file
 ---------------

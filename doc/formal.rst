@@ -112,8 +112,11 @@ from a fresh clone of commit 6f9855d, under a similar load. The aoa figure
 is from one ``make formal-aoa`` run on the commit that added the proof,
 in which ``make formal`` passed as a whole.
 
-Every proof and SVA rerun passed again in the CI run (.ci/run) of commit
-92877fd, whose RTL is that of release 1.0, in 219 processor seconds. The
+In the CI run (.ci/run) of commit 2958adc, the present RTL, every proof,
+the structural check rf_pins and the 34 SVA reruns passed, and the formal
+step took 336 s of wall time and 384 processor seconds. Every proof and
+SVA rerun passed also in the CI run of commit 92877fd, whose RTL is that
+of release 1.0, in 219 processor seconds. The
 run times were measured by one ``make formal BUILD=build/formal``,
 which runs the proofs one after another and took 194 s with the SVA
 reruns, on a shared machine whose load average fell from about 40 to 17 on
