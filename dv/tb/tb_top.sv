@@ -1039,6 +1039,7 @@ module tb_top #(
         "rx_short_est":      test_rx_short_est();
         "rx_drift":          test_rx_drift();
         "rx_ts_clean":       test_rx_ts_clean();
+        "rx_weak_first":     test_rx_weak_first();
         default:             fail($sformatf("unknown test '%s'", test_name));
       endcase
     end

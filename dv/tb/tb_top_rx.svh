@@ -1423,3 +1423,165 @@
     end
     note($sformatf("clean timestamps: %0d frames, largest error %0d units", frames, worst));
   endtask
+
+  // ===========================================================================
+  // Weak first path at high SNR
+  // ===========================================================================
+  // A's frames reach B over two paths, the strongest at unit amplitude and a
+  // random delay, and a first path 10 ns (9.98 samples) ahead of it and
+  // +first_db dB under it, each with a random carrier phase. The channel's
+  // noise is set by +snr_db against the strongest path's preamble power. B
+  // runs in single mode with the reset AGC_CTRL and FP_CTRL, and is armed
+  // about 1,500 clocks before each frame. +frames frames are sent at each
+  // level. Every frame must be delivered whole, with the RX timestamp of the
+  // first path.
+  //
+  // The timestamp limit is 8/64 sample (125 ps), the limit of the first-path
+  // unit's own multipath tests, because the interface specification gives no
+  // accuracy for a single timestamp. The first path lies 4 to 8 dB under the
+  // noise per sample, 7 dB or more above the -15 dB per sample at which
+  // target-ts measures about 47 ps RMS on one path, so its noise moves it by
+  // at most about 1.4/64 sample RMS. A frame timed on the strongest path's
+  // leading edge is 639/64 sample late.
+  //
+  // FP_OFFSET counts from the peak bin, which lies on the strongest path.
+  // Under the pulse model of the first-path unit description (section 2) a
+  // path's bins follow p(x + 0.5), which is largest at x = 0.5, so its
+  // largest bin lies from its plateau point to one sample after it.
+  // FP_OFFSET must therefore lie from the paths' separation to one sample
+  // more, widened by the timestamp limit at both ends.
+  localparam int          WEAK_TS_LIMIT  = 8;
+  localparam real         WEAK_SPACING   = 10.0;
+  localparam int          WEAK_RX_LEAD   = 1500;
+  localparam logic [31:0] FP_CTRL_RESET  = 32'h0000_4040;
+  localparam logic [31:0] AGC_CTRL_RESET = 32'h2020_8001;
+
+  task automatic test_rx_weak_first();
+    string        names[$];
+    string        level_text[$];
+    mub_tb_tx_vec vecs[$];
+    real          levels[$];
+    string        level_list;
+    int           frames;
+    int           count;
+    longint       worst;
+    vec_names(names);
+    foreach (names[i]) vecs.push_back(load_vec(names[i]));
+    if (!$value$plusargs("frames=%d", frames)) frames = 2;
+    if (!$value$plusargs("first_db=%s", level_list)) level_list = "24,28";
+    split_list(level_list, level_text);
+    foreach (level_text[i]) levels.push_back(level_text[i].atoreal());
+    if (levels.size() == 0) fail("weak first path test: no levels in +first_db");
+    if (!channel[1].noise_on) fail("weak first path test: the channel to B carries no noise");
+    note($sformatf("weak first path: %0d frames a level, %s dB under the strongest, %.1f dB SNR",
+                   frames, level_list, channel[1].snr_db));
+
+    rx_take_channel();
+    rx_source.relay_on          = 1'b1;
+    mac[1].shadow.rx_continuous = 1'b0;
+    mac[1].shadow.n_cir         = 8;
+    configure(1, 3, 0, 16);
+    apb[1].read_expect(REG_FP_CTRL, FP_CTRL_RESET);
+    apb[1].read_expect(REG_AGC_CTRL, AGC_CTRL_RESET);
+    count = 0;
+    worst = 0;
+
+    foreach (levels[l]) begin
+      for (int f = 0; f < frames; f++) begin
+        mub_tb_tx_vec    vec;
+        mub_tb_rx_pkt    pkt;
+        mub_tb_dac_frame frame;
+        string           label;
+        real             first_ns;
+        real             strong_ns;
+        real             first_phase;
+        real             strong_phase;
+        real             separation;
+        real             gap;
+        int              first_log;
+        longint          start;
+        longint unsigned armed;
+        logic [39:0]     expected;
+        longint          error;
+        logic [31:0]     ts_lo;
+        logic [31:0]     ts_hi;
+        vec   = vecs[count % vecs.size()];
+        count++;
+        label = $sformatf("frame %0d (-%0.0f dB)", count, levels[l]);
+
+        // new paths while the channel is quiet
+        first_ns     = 20.0 + 10.0 * rng.uniform();
+        strong_ns    = first_ns + WEAK_SPACING;
+        first_phase  = 2.0 * PI * rng.uniform();
+        strong_phase = 2.0 * PI * rng.uniform();
+        channel[1].clear_taps();
+        channel[1].add_tap(first_ns, $pow(10.0, -levels[l] / 20.0), first_phase);
+        channel[1].add_tap(strong_ns, 1.0, strong_phase);
+        separation = 64.0 * WEAK_SPACING * 3.0 / dev_b.clk_period;
+
+        // arm B, then start A's frame so that it arrives about WEAK_RX_LEAD later
+        configure(0, vec.rate, vec.mhr_len, vec.n_rep);
+        src[0].send_vec(vec);
+        first_log = rx_source.starts.size();
+        mac[1].rx_start();
+        armed = dev_b.cycle;
+        repeat (WEAK_RX_LEAD - TX_LATENCY - 4 - int'(first_ns / dev_a.clk_period))
+          @(posedge dev_a.clk);
+        mac[0].tx_start(vec.mhr_len + vec.payload_len);
+        mon[0].wait_frame(frame_clocks(vec), frame);
+        void'(compare_dac("A", frame, vec));
+        mac[0].check_tx_status(frame, vec.sfd_offset);
+        if (rx_source.starts.size() <= first_log) begin
+          fail($sformatf("%s: the frame was not relayed", label));
+          continue;
+        end
+        start = rx_source.starts[first_log];
+        gap   = (arrival_ns(dev_a, start, first_ns) - dev_b.edge_time(armed)) / dev_b.clk_period;
+        if (gap < real'(WEAK_RX_LEAD - 50) || gap > real'(WEAK_RX_LEAD + 50))
+          fail($sformatf("%s: frame arrived %.0f clocks after RX_START", label, gap));
+
+        wait_rx_packet(20000, pkt);
+        if (pkt == null) begin
+          fail($sformatf("%s: no packet from B", label));
+          rx_wait_state(label, STATE_IDLE);
+          continue;
+        end
+        rx_check_whole(label, pkt, vec, mac[1].generation, 16'h0);
+
+        // timestamp against the first path's SFD reference
+        expected = rx_map.time_at(arrival_ns(dev_a, start + vec.sfd_offset, rx_first_path_ns()));
+        error    = time_diff(pkt.timestamp(), expected);
+        if (error > worst || -error > worst) worst = error < 0 ? -error : error;
+        note($sformatf({"%s: first path at %.4f ns, phase %.3f rad, strongest at %.4f ns, ",
+                        "phase %.3f rad, armed %.0f clocks ahead, FP_OFFSET %0d, ",
+                        "timestamp error %0d units"}, label, first_ns, first_phase, strong_ns,
+                       strong_phase, gap, pkt.fp_offset(), error));
+        if (error > WEAK_TS_LIMIT || error < -WEAK_TS_LIMIT)
+          fail($sformatf("%s: RX timestamp %h, %0d units from the first path's SFD reference at %h",
+                         label, pkt.timestamp(), error, expected));
+        if (real'(pkt.fp_offset()) < separation - WEAK_TS_LIMIT
+            || real'(pkt.fp_offset()) > separation + 64.0 + WEAK_TS_LIMIT)
+          fail($sformatf("%s: FP_OFFSET %0d, a peak on the strongest path gives %.0f to %.0f",
+                         label, pkt.fp_offset(), separation - WEAK_TS_LIMIT,
+                         separation + 64.0 + WEAK_TS_LIMIT));
+
+        // RX_TS registers hold the packet's timestamp and offset
+        apb[1].read(REG_RX_TS_LO, ts_lo);
+        apb[1].read(REG_RX_TS_HI, ts_hi);
+        if ({ts_hi[7:0], ts_lo} !== pkt.timestamp() || int'(ts_hi[31:16]) != pkt.fp_offset()
+            || ts_hi[8] !== 1'b0)
+          fail($sformatf("%s: RX_TS_HI %h, RX_TS_LO %h for the packet's %h and FP_OFFSET %0d",
+                         label, ts_hi, ts_lo, pkt.timestamp(), pkt.fp_offset()));
+        if (rx_done_b.size() != 0) begin
+          fail($sformatf("%s: %0d further packets from B", label, rx_done_b.size()));
+          rx_done_b.delete();
+        end
+        cover_hit("rx_weak_first_frame");
+
+        // single mode returns to IDLE at the end of the frame
+        rx_wait_state(label, STATE_IDLE);
+      end
+    end
+    note($sformatf("weak first path: %0d frames, largest timestamp error %0d units", count,
+                   worst));
+  endtask
