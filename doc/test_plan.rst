@@ -503,6 +503,21 @@ top_rx_ts_clean              A to B on one noise-free path, redrawn for      Req
                              frame delivered whole, with its RX timestamp
                              within half a sample of the arrival of the
                              path's SFD reference
+top_rx_weak_first            A to B over two paths, the first 24 or 28 dB    Requirement 3, RX timestamp of   rx_weak_first_frame
+                             under the strongest and 10 ns ahead of it, at   the first path
+                             20 dB per sample against the strongest path,
+                             with B's reset AGC_CTRL and FP_CTRL, in single
+                             mode armed about 1,500 clocks before each
+                             frame, two frames a level: every frame
+                             delivered whole, its RX timestamp within 8/64
+                             sample of the first path's SFD reference,
+                             FP_OFFSET from the paths' separation to one
+                             sample more with the same slack, and RX_TS_LO
+                             and RX_TS_HI as in the trailer. The limit is
+                             that of the first-path unit's multipath tests
+                             (first-path unit description, section 4), with
+                             room for the first path's own noise of at most
+                             about 1.4/64 sample RMS
 top_rx_drift                 A to B on one path at -15 dB per sample with    Rake unit description,           rx_drift_flagged
                              the devices 40 ppm apart and carrier ratio      section 6, slips of every
                              8.0, rate code 3 and 4-octet payloads, 16       finger
@@ -699,7 +714,7 @@ and b cross terms do not cancel, and the design review (finding 3) allows
 only whole groups. Since commit ac33ddc such an estimate is empty, and the
 test passes.
 
-The following test is marked as a known issue.
+The following tests are marked as known issues.
 
 * top_rx_hdr_gap_low sets DET_THRESHOLD to 3.0 times the noise mean. B
   then opens 22 to 30 tracks on the 500-octet data section. At commit
@@ -713,6 +728,16 @@ The following test is marked as a known issue.
   over four runs of seeds 1 and 2, with one packet from the data section
   and the assertion firing, so the test keeps its mark. At the default
   threshold no false SFD was seen.
+* top_rx_weak_first fails on every frame of seeds 1 to 4. B times each
+  frame on the leading edge of the strongest path, 638 to 639/64 sample
+  late, with FP_OFFSET from 0 to 64. The interface specification (section
+  5.2) holds the first-path threshold at 1/16 of the peak bin or above, and
+  the first-path unit description (section 2) compares bin pairs with 2.25
+  times that threshold, so with 9/64 of the peak at least. Under the pulse
+  model of that section, over every sample fraction, a first path 24 dB
+  down gives a pair of at most 12.6 % of the peak and one 28 dB down at
+  most 8.0 %. That floor alone keeps such a path from being found, against
+  the requirements' rule that the RX timestamp is the first path.
 
 In continuous mode a false alarm after a frame starts a receive frame,
 which clears CIR_INFO.VALID before the testbench reads the estimate. This
