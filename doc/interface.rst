@@ -584,9 +584,9 @@ rises and at least 699 clocks after the last restart of the search, is
 detected on its pair 0 and confirmed on pair 1 (air interface
 specification, section 2.2). The search restarts in the clock of
 rx_cmd.abort or rx_cmd.restart and in the clock before acq_evt.released
-or acq_evt.sfd_timeout. The confirmation
-comes later when listening begins or the search restarts later, when the
-a peak of a pair stays under the detection threshold, and when the next
+or acq_evt.sfd_timeout. The confirmation comes later when listening
+begins or the search restarts later, when a peak of a pair stays under
+the detection threshold, and when the next
 pair misses the confirmation, which moves it two pairs later. The last two
 are to be expected near -15 dB per sample. A frame confirmed on pair
 N_rep - N_cir - 4 to N_rep - 5 has its estimate stopped by the first SFD
@@ -741,9 +741,13 @@ Bin b holds the exact integer sum over the accumulated pairs n of
 with C_a, C_b, P_n and q_n as the design description defines them for the
 estimate (section 3.5 there). The rails are 24-bit two's complement. For a
 single path with no noise every bin but the two plateau bins of the path
-is zero, apart from the correlation of the sample quantization and a
-constant in every bin, -32 N_cir times the DC estimate of each rail,
-which holds the preamble's own mean (about 1/1,000 of the plateau).
+is zero, apart from the correlation of the sample quantization and the
+residue of the DC removal, which takes in the preamble's own mean. That
+residue is -32 N_cir times the held DC estimate of each rail in every
+bin, plus the partial code sums of the estimate's steps during the first
+estimate pair. For a path whose chips reach the ADC at +-10 steps, the
+level at which the transmitter sends the preamble, the residue is at most
+1/400 of the plateau at every N_cir.
 
 CIR_INFO.VALID is set when the estimate of a frame with at least one
 folded two-pair group has been read out to the first-path unit and the rake,
