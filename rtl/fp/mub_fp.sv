@@ -28,7 +28,7 @@ module mub_fp
   localparam int PAIR_THR_W = THR_W + 2;
 
   // Threshold floor, the peak magnitude over 2^PEAK_THR_SHIFT
-  localparam int PEAK_THR_SHIFT = 4;
+  localparam int PEAK_THR_SHIFT = 6;
 
   localparam int SPAN_W = 24;
   localparam int PROD_W = DRIFT_W + SPAN_W;
@@ -146,8 +146,10 @@ module mub_fp
     end
   end
 
-  // Without noise the noise term can fall under the quantization sidelobes of
-  // the path, so the threshold is held at the floor from the peak or above.
+  // Without noise at the ADC the noise term can fall under the quantization
+  // sidelobes of the path, so the threshold is held at the floor from the
+  // peak or above. The floor sits just over those sidelobes, since a higher
+  // floor passes over first paths that stand far above the noise.
   assign thr_used = (peak_thr_r > thr_r) ? peak_thr_r : thr_r;
 
   // A pair of bins is compared in sum against 9/4 of the threshold. The sum

@@ -10,6 +10,7 @@ module tb_fp;
   localparam int WATCHDOG = 200_000;
   localparam int SURVEY_CLOCKS = 400;
   localparam real QUANT_TOL = 8.0;
+  localparam int PEAK_THR_SHIFT = 6;
   localparam real PI = 3.14159265358979;
 
   // The timestamp refers to the start of the held DAC sample, half a sample
@@ -336,6 +337,69 @@ module tb_fp;
     end
   endtask
 
+  // Threshold of the unit description, section 2, in whole magnitudes
+  function automatic longint pair_threshold(input int peak_bin);
+    longint thr;
+    thr = (longint'(live.fp_factor) * noise_floor()) >> 4;
+    if ((mags[peak_bin] >> PEAK_THR_SHIFT) > thr) thr = mags[peak_bin] >> PEAK_THR_SHIFT;
+    return 2 * thr + (thr >> 2);
+  endfunction
+
+  // Lowest bin of the window whose pair with the next one is over the pair
+  // threshold, or the peak bin when there is none
+  function automatic int first_pair_bin(input int peak_bin);
+    longint pthr;
+    pthr = pair_threshold(peak_bin);
+    for (int b = peak_bin - int'(live.fp_window); b < peak_bin; b++) begin
+      if (mags[b] + mags[b+1] > pthr) return b;
+    end
+    return peak_bin;
+  endfunction
+
+  function automatic longint largest_pair(input int low, input int high);
+    longint best;
+    best = 0;
+    for (int b = low; b <= high; b++) begin
+      if (mags[b] + mags[b+1] > best) best = mags[b] + mags[b+1];
+    end
+    return best;
+  endfunction
+
+  // No noise, so the floor from the peak sets the threshold. First paths
+  // from 22 to 40 dB below the strongest put the pair on either side of it,
+  // and the expected path follows from the model above.
+  task automatic test_floor();
+    int found_first;
+    int skipped;
+    found_first = 0;
+    skipped     = 0;
+    for (int step = 0; step < 24; step++) begin
+      path_t paths[$];
+      real   tau;
+      real   below_db;
+      int    peak_bin;
+      bit    want_first;
+      tau      = 246.0 + step / 24.0 + 0.37 * (step % 3);
+      below_db = 22.0 + 6.0 * (step % 4);
+      paths.push_back('{tau: tau, amp: 400000.0 * 10.0 ** (-below_db / 20.0), phase: 0.4 * step});
+      paths.push_back('{tau: tau + 10.0 + 0.25 * (step % 5), amp: 400000.0,
+                      phase: 2.0 + 0.9 * step});
+      make_bins(paths, 0.0);
+      peak_bin   = find_peak();
+      want_first = first_pair_bin(peak_bin) < tau + 3.0;
+      if (want_first) found_first++;
+      else skipped++;
+      time_case($sformatf("floor %0d, %0.0f dB below, %s", step, below_db,
+                          want_first ? "first path" : "skipped"),
+                want_first ? tau : paths[1].tau, 8.0, 1'b1, step % 2, 1'b0);
+      $display("floor %0d: %0.0f dB below, largest first-path pair %0d, pthr %0d, fp_offset %0d",
+               step, below_db, largest_pair(int'(tau) - 2, int'(tau) + 2),
+               pair_threshold(peak_bin), got.fp_offset);
+    end
+    check_eq("floor cases on the first path", found_first >= 8, 1);
+    check_eq("floor cases skipping it", skipped >= 4, 1);
+  endtask
+
   // First path 6 dB below and 10 samples ahead, centred between two bins so
   // that each of them stays under the threshold while their sum is over it
   task automatic test_split();
@@ -607,13 +671,14 @@ module tb_fp;
     repeat (5) @(negedge clk);
 
     case (test)
-      "single":    test_single();
-      "multipath": test_multipath();
-      "retune":    test_retune();
-      "split":     test_split();
-      "invalid":   test_invalid();
-      "formula":   test_formula();
-      "quantized": test_quantized();
+      "single":     test_single();
+      "multipath":  test_multipath();
+      "floor":      test_floor();
+      "retune":     test_retune();
+      "split":      test_split();
+      "invalid":    test_invalid();
+      "formula":    test_formula();
+      "quantized":  test_quantized();
       "survey": begin
         int frames;
         int snr_tenths;
@@ -627,7 +692,7 @@ module tb_fp;
         survey("multipath", frames, real'(snr_tenths) / 10.0);
         survey("single", frames, real'(snr_tenths) / 10.0);
       end
-      default:     fail({"unknown test ", test});
+      default:      fail({"unknown test ", test});
     endcase
 
     if (errors == 0 && checks > 0) begin
