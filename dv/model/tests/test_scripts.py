@@ -220,8 +220,9 @@ def test_gen_tx_vectors_flags_dac_floor(tmp_path):
 # ------------------------------------------------------------------------------
 # fp_quantized_cases
 # ------------------------------------------------------------------------------
-def test_fp_quantized_case_file_matches_its_generator(tmp_path):
-    committed = SCRIPTS.parent / "tests" / "cases" / "fp_quantized" / "frames.txt"
+@pytest.mark.parametrize("case", ["fp_quantized", "fp_weak_first"])
+def test_fp_case_file_matches_its_generator(tmp_path, case):
+    committed = SCRIPTS.parent / "tests" / "cases" / case / "frames.txt"
     header = committed.read_text().splitlines()[0]
     argv = header.split("fp_quantized_cases.py", 1)[1].split()
     out = tmp_path / "frames.txt"

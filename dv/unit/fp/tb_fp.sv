@@ -11,6 +11,7 @@ module tb_fp;
   localparam int SURVEY_CLOCKS = 400;
   localparam real QUANT_TOL = 8.0;
   localparam int PEAK_THR_SHIFT = 6;
+  localparam real WEAK_TOL = 8.0;
   localparam real PI = 3.14159265358979;
 
   // The timestamp refers to the start of the held DAC sample, half a sample
@@ -505,7 +506,7 @@ module tb_fp;
     check_eq("formula trials with a spread correction", spread_trials >= 5, 1);
   endtask
 
-  // Estimates of a noise-free path through the ADC, written by
+  // Estimates of paths through the ADC, written by
   // dv/scripts/fp_quantized_cases.py. The bins outside the window hold the
   // noise floor of the frame, so that the floor of bins 0 to 127 is exact.
   function automatic int split_line(input string line, output longint value[$]);
@@ -525,7 +526,8 @@ module tb_fp;
     return value.size();
   endfunction
 
-  task automatic test_quantized();
+  // Frames of a case file, each checked on the path at tau within tol
+  task automatic time_case_file(input string label, input real tol);
     string  path;
     string  line;
     int     fd;
@@ -555,16 +557,29 @@ module tb_fp;
       for (int slot = 0; slot < FP_WIN_BINS + 2; slot++) begin
         mags[peak_bin-FP_WIN_BINS+slot] = value[3+slot];
       end
-      check_eq($sformatf("quantized %0d peak", frames), find_peak(), peak_bin);
-      check_eq($sformatf("quantized %0d noise", frames), noise_floor(), value[2]);
-      time_case($sformatf("quantized %0d", frames), tau, QUANT_TOL, 1'b1, frames % 2,
-                frames % 3 == 0);
-      $display("quantized %0d: path at %0.3f, noise %0d, ts error %0.1f/64 sample", frames, tau,
-               value[2], last_error);
+      check_eq($sformatf("%s %0d peak", label, frames), find_peak(), peak_bin);
+      check_eq($sformatf("%s %0d noise", label, frames), noise_floor(), value[2]);
+      time_case($sformatf("%s %0d", label, frames), tau, tol, 1'b1, frames % 2, frames % 3 == 0);
+      $display("%s %0d: path at %0.3f, noise %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
+               label, frames, tau, value[2], got.fp_offset, 64.0 * (peak_bin - tau), last_error);
       frames++;
     end
     $fclose(fd);
-    check_eq("quantized frames", frames > 0, 1);
+    check_eq({label, " frames"}, frames > 0, 1);
+  endtask
+
+  task automatic test_quantized();
+    time_case_file("quantized", QUANT_TOL);
+  endtask
+
+  // Two paths with noise, written by the weak command of the same script,
+  // timed with the register defaults
+  task automatic test_weak_first();
+    live.fp_factor = 8'h40;
+    live.fp_window = 7'd64;
+    time_case_file("weak first", WEAK_TOL);
+    live.fp_factor = 8'h60;
+    live.fp_window = 7'd32;
   endtask
 
   // ===========================================================================
@@ -679,6 +694,7 @@ module tb_fp;
       "invalid":    test_invalid();
       "formula":    test_formula();
       "quantized":  test_quantized();
+      "weak_first": test_weak_first();
       "survey": begin
         int frames;
         int snr_tenths;
