@@ -402,9 +402,12 @@ DET_THRESHOLD is the detection threshold relative to the mean detection
 metric of noise alone, FP_FACTOR the first-path threshold relative to the
 noise floor of the channel estimate, and AGC_TARGET the mean of
 re^2 + im^2 per ADC sample that the AGC aims at. The first-path threshold
-never falls under 1/16 of the magnitude of the estimate's peak bin, so
-that a path's own sidelobes are never taken for its first path (the
-first-path unit description, sections 2 and 2.1). The live registers reach
+never falls under 1/64 of the magnitude of the estimate's peak bin, which
+keeps the quantization sidelobes of a noise-free path at the AGC's levels
+from being taken for its first path. At the reset FP_FACTOR this floor
+sets the threshold from about 12 dB per sample, and it then passes a
+first path down to about 33 dB under the strongest path (the first-path
+unit description, sections 2.1 and 5). The live registers reach
 o_live in the clock after the write and may be written at any time.
 AOA_CFG and AOA_CAL reach the AoA unit in the same way. With AGC_ENABLE
 clear, o_gain takes GAIN_MANUAL two clocks after the access clock of the
