@@ -402,9 +402,12 @@ DET_THRESHOLD is the detection threshold relative to the mean detection
 metric of noise alone, FP_FACTOR the first-path threshold relative to the
 noise floor of the channel estimate, and AGC_TARGET the mean of
 re^2 + im^2 per ADC sample that the AGC aims at. The first-path threshold
-never falls under 1/16 of the magnitude of the estimate's peak bin, so
-that a path's own sidelobes are never taken for its first path (the
-first-path unit description, sections 2 and 2.1). The live registers reach
+never falls under 1/64 of the magnitude of the estimate's peak bin, which
+keeps the quantization sidelobes of a noise-free path at the AGC's levels
+from being taken for its first path. At the reset FP_FACTOR this floor
+sets the threshold from about 12 dB per sample, and it then passes a
+first path down to about 33 dB under the strongest path (the first-path
+unit description, sections 2.1 and 5). The live registers reach
 o_live in the clock after the write and may be written at any time.
 AOA_CFG and AOA_CAL reach the AoA unit in the same way. With AGC_ENABLE
 clear, o_gain takes GAIN_MANUAL two clocks after the access clock of the
@@ -584,9 +587,9 @@ rises and at least 699 clocks after the last restart of the search, is
 detected on its pair 0 and confirmed on pair 1 (air interface
 specification, section 2.2). The search restarts in the clock of
 rx_cmd.abort or rx_cmd.restart and in the clock before acq_evt.released
-or acq_evt.sfd_timeout. The confirmation
-comes later when listening begins or the search restarts later, when the
-a peak of a pair stays under the detection threshold, and when the next
+or acq_evt.sfd_timeout. The confirmation comes later when listening
+begins or the search restarts later, when a peak of a pair stays under
+the detection threshold, and when the next
 pair misses the confirmation, which moves it two pairs later. The last two
 are to be expected near -15 dB per sample. A frame confirmed on pair
 N_rep - N_cir - 4 to N_rep - 5 has its estimate stopped by the first SFD
@@ -741,9 +744,13 @@ Bin b holds the exact integer sum over the accumulated pairs n of
 with C_a, C_b, P_n and q_n as the design description defines them for the
 estimate (section 3.5 there). The rails are 24-bit two's complement. For a
 single path with no noise every bin but the two plateau bins of the path
-is zero, apart from the correlation of the sample quantization and a
-constant in every bin, -32 N_cir times the DC estimate of each rail,
-which holds the preamble's own mean (about 1/1,000 of the plateau).
+is zero, apart from the correlation of the sample quantization and the
+residue of the DC removal, which takes in the preamble's own mean. That
+residue is -32 N_cir times the held DC estimate of each rail in every
+bin, plus the partial code sums of the estimate's steps during the first
+estimate pair. For a path whose chips reach the ADC at +-10 steps, the
+level at which the transmitter sends the preamble, the residue is at most
+1/400 of the plateau at every N_cir.
 
 CIR_INFO.VALID is set when the estimate of a frame with at least one
 folded two-pair group has been read out to the first-path unit and the rake,
