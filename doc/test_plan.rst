@@ -714,7 +714,7 @@ and b cross terms do not cancel, and the design review (finding 3) allows
 only whole groups. Since commit ac33ddc such an estimate is empty, and the
 test passes.
 
-The following tests are marked as known issues.
+The following test is marked as a known issue.
 
 * top_rx_hdr_gap_low sets DET_THRESHOLD to 3.0 times the noise mean. B
   then opens 22 to 30 tracks on the 500-octet data section. At commit
@@ -728,16 +728,6 @@ The following tests are marked as known issues.
   over four runs of seeds 1 and 2, with one packet from the data section
   and the assertion firing, so the test keeps its mark. At the default
   threshold no false SFD was seen.
-* top_rx_weak_first fails on every frame of seeds 1 to 4. B times each
-  frame on the leading edge of the strongest path, 638 to 639/64 sample
-  late, with FP_OFFSET from 0 to 64. The interface specification (section
-  5.2) holds the first-path threshold at 1/16 of the peak bin or above, and
-  the first-path unit description (section 2) compares bin pairs with 2.25
-  times that threshold, so with 9/64 of the peak at least. Under the pulse
-  model of that section, over every sample fraction, a first path 24 dB
-  down gives a pair of at most 12.6 % of the peak and one 28 dB down at
-  most 8.0 %. That floor alone keeps such a path from being found, against
-  the requirements' rule that the RX timestamp is the first path.
 
 In continuous mode a false alarm after a frame starts a receive frame,
 which clears CIR_INFO.VALID before the testbench reads the estimate. This
