@@ -503,6 +503,21 @@ top_rx_ts_clean              A to B on one noise-free path, redrawn for      Req
                              frame delivered whole, with its RX timestamp
                              within half a sample of the arrival of the
                              path's SFD reference
+top_rx_weak_first            A to B over two paths, the first 24 or 28 dB    Requirement 3, RX timestamp of   rx_weak_first_frame
+                             under the strongest and 10 ns ahead of it, at   the first path
+                             20 dB per sample against the strongest path,
+                             with B's reset AGC_CTRL and FP_CTRL, in single
+                             mode armed about 1,500 clocks before each
+                             frame, two frames a level: every frame
+                             delivered whole, its RX timestamp within 8/64
+                             sample of the first path's SFD reference,
+                             FP_OFFSET from the paths' separation to one
+                             sample more with the same slack, and RX_TS_LO
+                             and RX_TS_HI as in the trailer. The limit is
+                             that of the first-path unit's multipath tests
+                             (first-path unit description, section 4), with
+                             room for the first path's own noise of at most
+                             about 1.4/64 sample RMS
 top_rx_drift                 A to B on one path at -15 dB per sample with    Rake unit description,           rx_drift_flagged
                              the devices 40 ppm apart and carrier ratio      section 6, slips of every
                              8.0, rate code 3 and 4-octet payloads, 16       finger
