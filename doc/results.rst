@@ -47,42 +47,56 @@ single-path frame without a flag.
 =========
 
 The targets of the requirements and the measured figures are given in the
-following table, on the present RTL of commit 80cc7e8 and on the earlier
-commit named beside them. The BER rows give the Eb/N0 that the RTL needs
-at a BER of 1e-3 beyond the floating-point receiver's, both decoding the
-same frames (section 4). The row at fixed clock offsets gives the largest
-of the three pairs' RMS errors (section 3.3).
+following table, each on the commit named in its row and on an earlier
+commit. The present RTL is that of commit 97aa6cc (rtl/ tree 6a25447). It
+differs from the RTL of commit 80cc7e8 only in the first-path threshold
+floor, which is the estimate's peak magnitude over 64 instead of over 16.
+The three timestamp targets were run on 97aa6cc and the other targets were
+not. The BER rows give the Eb/N0 that the RTL needs at a BER of 1e-3
+beyond the floating-point receiver's, both decoding the same frames
+(section 4). The row at fixed clock offsets gives the largest of the three
+pairs' RMS errors (section 3.3).
 
-===========================  =======  ==========  ==========  =======  ===================  ======  ===
-Target                       Limit    80cc7e8     Earlier     Earlier  Make target          Frames  Met
-                                                              commit
-===========================  =======  ==========  ==========  =======  ===================  ======  ===
-Timestamp RMS, one path      100 ps   47.1 ps     47.1 ps     16b4fbf  target-ts            300     yes
-Timestamp p95, multipath     300 ps   206.0 ps    206.0 ps    16b4fbf  target-ts-multipath  300     yes
-Timestamp RMS, fixed ppm     100 ps   52.1 ps     52.1 ps     16b4fbf  target-ts-offset     299     no
-BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB     0.05 dB     2f53331  target-ber           288     yes
-BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB     0.08 dB     2f53331  target-ber           288     yes
-BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB     0.14 dB     2f53331  target-ber-offset    128     yes
-BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB     0.17 dB     2f53331  target-ber-offset    160     yes
-BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB     0.14 dB     2f53331  target-ber-offset    128     yes
-Frames after random commits  1,000    1,008 good  1,008 good  16b4fbf  target-reconfig      1,008   yes
-===========================  =======  ==========  ==========  =======  ===================  ======  ===
+===========================  =======  ==========  =======  ==========  =======  ===================  ======  ===
+Target                       Limit    Measured    Commit   Earlier     Earlier  Make target          Frames  Met
+                                                                       commit
+===========================  =======  ==========  =======  ==========  =======  ===================  ======  ===
+Timestamp RMS, one path      100 ps   47.1 ps     97aa6cc  47.1 ps     80cc7e8  target-ts            300     yes
+Timestamp p95, multipath     300 ps   206.0 ps    97aa6cc  206.0 ps    80cc7e8  target-ts-multipath  300     yes
+Timestamp RMS, fixed ppm     100 ps   52.1 ps     97aa6cc  52.1 ps     80cc7e8  target-ts-offset     299     no
+BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB     80cc7e8  0.05 dB     2f53331  target-ber           288     yes
+BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB     80cc7e8  0.08 dB     2f53331  target-ber           288     yes
+BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB     80cc7e8  0.14 dB     2f53331  target-ber-offset    128     yes
+BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB     80cc7e8  0.17 dB     2f53331  target-ber-offset    160     yes
+BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB     80cc7e8  0.14 dB     2f53331  target-ber-offset    128     yes
+Frames after random commits  1,000    1,008 good  80cc7e8  1,008 good  16b4fbf  target-reconfig      1,008   yes
+===========================  =======  ==========  =======  ==========  =======  ===================  ======  ===
 
-Every figure of the table came out on 80cc7e8 as on the earlier commit,
-digit for digit, and so did the STS and angle-of-arrival figures of
-sections 6 and 8. The RTL of 80cc7e8 adds to that of 16b4fbf the host's
+On 97aa6cc make target-ts, target-ts-multipath and target-ts-offset gave
+the true and reported times of 80cc7e8 for every one of their 899
+delivered frames, and the same runs failed. The floor set the first-path
+threshold in none of their frames on either commit, because at -15 dB per
+sample the noise term lies above both floors (section 3.4). make target-ts
+passed. make target-ts-multipath met its limit but ends with two failed
+runs, because two of its frames carry a SHORT_EST flag (seed 2006, frame
+9, and seed 2021, frame 8, section 3.2). make target-ts-offset fails,
+because frame 1 of seed 4008 at 0, 0 ppm left no packet, so that pair is
+scored on 99 frames where 100 are required, although every pair's RMS
+error lies under the limit (section 3.3). The three targets were run one
+at a time with 3 simulations in parallel (TARGET_JOBS=3).
+
+On 80cc7e8 every figure of the table came out digit for digit as on the
+commit before it (16b4fbf for the timestamp and reconfiguration rows,
+2f53331 for the BER rows), and so did the STS and angle-of-arrival figures
+of sections 6 and 8. The RTL of 80cc7e8 adds to that of 16b4fbf the host's
 count of acquisitions only while armed, RX_STOP kept to the end of its
 frame, RF pins driven from flops, the first acquisition search after reset
 on known samples only, the rake's slips decided at the block start and
 queued in every finger, and a first-path threshold held at or above a
-sixteenth of the peak. make target-ts, target-ber, target-ber-offset and
-target-reconfig passed. make target-ts-multipath met its limit but ends
-with two failed runs, because two of its frames carry a SHORT_EST flag
-(seed 2006, frame 9, and seed 2021, frame 8, section 3.2). make target-ts-
-offset fails, because frame 1 of seed 4008 at 0, 0 ppm left no packet, so
-that pair is scored on 99 frames where 100 are required, although every
-pair's RMS error lies under the limit (section 3.3). Both are the runs
-that failed on 8d8f56f and 16b4fbf.
+sixteenth of the peak. On 80cc7e8 make target-ts, target-ber,
+target-ber-offset and target-reconfig passed, and make target-ts-multipath
+and target-ts-offset failed on the runs that failed on 8d8f56f and
+16b4fbf.
 
 The runs on 80cc7e8 were made on 2026-12-21, one make target at a time,
 with 3 simulations in parallel (TARGET_JOBS=3, BER_JOBS=3,
@@ -104,8 +118,11 @@ target-sts           16:21 to 16:32  10.4 min   70 of 70     none
 target-aoa           16:32 to 16:37  5.0 min    32 of 32     none
 ===================  ==============  =========  ===========  ==========================
 
-make target-rate5, target-rate5-fe and target-rate5-model were not run on
-80cc7e8, so section 5 gives the figures of commits 2f53331 and e2d3fb5.
+make target-ber, target-ber-offset, target-reconfig, target-sts and
+target-aoa were not run on 97aa6cc, so sections 4, 6, 7 and 8 give the
+figures of 80cc7e8. make target-rate5, target-rate5-fe and
+target-rate5-model were run on neither commit, so section 5 gives the
+figures of commits 2f53331 and e2d3fb5.
 
 The timestamp figures of 8d8f56f were measured on 2026-12-21 from 03:04 to
 03:12 UTC on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that
@@ -176,22 +193,25 @@ Scoring                   dv/scripts/ts_score.py --check rms --frames 300
 
 The results are given in the following table, on the release RTL
 (commits 5ede85d and 82e2a46, runs made 2 in parallel), on commit 8d8f56f
-(3 in parallel, with the same figures on 16b4fbf) and on the present RTL
-of commit 80cc7e8. The run on 80cc7e8 was made on 2026-12-21 from 14:55
-to 15:01 UTC with 3 simulations in parallel. On every commit all 300
-frames were delivered with a valid timestamp and every run passed.
+(3 in parallel, with the same figures on 16b4fbf), on commit 80cc7e8 and
+on the present RTL of commit 97aa6cc (both 3 in parallel). The run on
+80cc7e8 was made on 2026-12-21 from 14:55 to 15:01 UTC. On every commit
+all 300 frames were delivered with a valid timestamp and every run
+passed.
 
 ================  ==========  ==========  ==========
 Commit            Mean        RMS         p95
 ================  ==========  ==========  ==========
 5ede85d, 82e2a46  -1.7 ps     46.3 ps     93.9 ps
 8d8f56f           -0.7 ps     47.1 ps     88.9 ps
-80cc7e8           -0.7 ps     47.1 ps     88.9 ps
+80cc7e8, 97aa6cc  -0.7 ps     47.1 ps     88.9 ps
 ================  ==========  ==========  ==========
 
 On 80cc7e8 the mean, RMS and p95 are those of 8d8f56f to the digit, so
-no figure of target-ts moved. The timestamps of the two commits were not
-compared frame by frame.
+no figure of target-ts moved. The timestamps of these two commits were
+not compared frame by frame. On 97aa6cc every one of the 300 frames gave
+the true and reported times of the RTL of 80cc7e8, compared frame by
+frame (section 3.4).
 
 The error is mostly noise. Its mean at fixed clock offsets is given in
 section 3.3.
@@ -205,16 +225,16 @@ each with a random phase and together of unit power. The -15 dB per-sample
 SNR refers to the total received power. The 300 frames are 30 runs of 10
 (seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300.
 They were run one at a time on the release RTL and 3 in parallel on
-8d8f56f and on the present RTL of commit 80cc7e8. The run on 80cc7e8 was
-made on 2026-12-21 from 15:01 to 15:05 UTC. The results are given in the
-following table.
+8d8f56f, on 80cc7e8 and on the present RTL of commit 97aa6cc. The run on
+80cc7e8 was made on 2026-12-21 from 15:01 to 15:05 UTC. The results are
+given in the following table.
 
 ================  ==========  ==========  ==========  ==================
 Commit            Mean        RMS         p95         Largest error
 ================  ==========  ==========  ==========  ==================
 5ede85d, 82e2a46  -2.0 ps     99.9 ps     210.5 ps    354.7 ps
 8d8f56f           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
-80cc7e8           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
+80cc7e8, 97aa6cc  +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
 ================  ==========  ==========  ==========  ==================
 
 Every frame was delivered and timed on its first path, on every commit. A
@@ -231,7 +251,10 @@ same two runs failed in the same way (seed 2006, frame 9, and seed 2021,
 frame 8, each with ERROR SHORT_EST flag from the testbench), so make
 target-ts-multipath still ends with two failed runs, while its p95 of
 206.0 ps meets the limit. Every figure of the table is that of 8d8f56f,
-and the largest error is again that of seed 2018, frame 6.
+and the largest error is again that of seed 2018, frame 6. On 97aa6cc
+every one of the 300 frames gave the true and reported times of the RTL
+of 80cc7e8 (section 3.4), and the same two runs failed on the same two
+frames with the same flag.
 
 The SHORT_EST flag comes from the estimate, which the first-path unit does
 not drive, and the same seeds ran without it on commit 69a2849 (mean
@@ -252,30 +275,31 @@ channel and noise sequences. Each pair is scored alone with ts_score.py
 --check rms --frames 100, which also prints the standard error of the
 mean. The results are given in the following table, on commit 69a2849
 (the first-path unit before the changes below), on commit 5ede85d, on
-commit 8d8f56f and on the present RTL of commit 80cc7e8. The runs were
-made 2 in parallel, and 3 in parallel on 8d8f56f and 80cc7e8. The run on
-80cc7e8 was made on 2026-12-21 from 15:05 to 15:10 UTC.
+commit 8d8f56f, on commit 80cc7e8 and on the present RTL of commit
+97aa6cc. The runs were made 2 in parallel, and 3 in parallel on 8d8f56f,
+80cc7e8 and 97aa6cc. The run on 80cc7e8 was made on 2026-12-21 from 15:05
+to 15:10 UTC.
 
-============  =======  =================  ========  ========  ===========================
-A, B (ppm)    Commit   Mean (standard     RMS       p95       Runs failed
-                       error)
-============  =======  =================  ========  ========  ===========================
--20, +20      69a2849  -20.3 (6.0) ps     63.3 ps   127.4 ps  none
-0, 0          69a2849  +3.5 (4.5) ps      45.1 ps   80.9 ps   none
-+20, -20      69a2849  +10,296 ps         102.8 ns  122.1 ps  seed 4004, SHORT_EST
--20, +20      5ede85d  +6.9 (4.9) ps      49.1 ps   102.5 ps  none
-0, 0          5ede85d  +4.9 (4.1) ps      40.6 ps   74.1 ps   none
-+20, -20      5ede85d  -2.9 (5.2) ps      51.6 ps   96.8 ps   seeds 4005 and 4007,
-                                                              SHORT_EST
--20, +20      8d8f56f  +9.2 (4.5) ps      45.8 ps   87.2 ps   none
-0, 0          8d8f56f  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
-                                                              frame 1 (99 frames)
-+20, -20      8d8f56f  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
--20, +20      80cc7e8  +9.2 (4.5) ps      45.8 ps   87.2 ps   none
-0, 0          80cc7e8  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
-                                                              frame 1 (99 frames)
-+20, -20      80cc7e8  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
-============  =======  =================  ========  ========  ===========================
+============  ================  =================  ========  ========  ===========================
+A, B (ppm)    Commit            Mean (standard     RMS       p95       Runs failed
+                                error)
+============  ================  =================  ========  ========  ===========================
+-20, +20      69a2849           -20.3 (6.0) ps     63.3 ps   127.4 ps  none
+0, 0          69a2849           +3.5 (4.5) ps      45.1 ps   80.9 ps   none
++20, -20      69a2849           +10,296 ps         102.8 ns  122.1 ps  seed 4004, SHORT_EST
+-20, +20      5ede85d           +6.9 (4.9) ps      49.1 ps   102.5 ps  none
+0, 0          5ede85d           +4.9 (4.1) ps      40.6 ps   74.1 ps   none
++20, -20      5ede85d           -2.9 (5.2) ps      51.6 ps   96.8 ps   seeds 4005 and 4007,
+                                                                       SHORT_EST
+-20, +20      8d8f56f           +9.2 (4.5) ps      45.8 ps   87.2 ps   none
+0, 0          8d8f56f           +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
+                                                                       frame 1 (99 frames)
++20, -20      8d8f56f           -1.5 (5.2) ps      52.1 ps   99.6 ps   none
+-20, +20      80cc7e8, 97aa6cc  +9.2 (4.5) ps      45.8 ps   87.2 ps   none
+0, 0          80cc7e8, 97aa6cc  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
+                                                                       frame 1 (99 frames)
++20, -20      80cc7e8, 97aa6cc  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
+============  ================  =================  ========  ========  ===========================
 
 On 69a2849 one frame at +20, -20 ppm (seed 4010, frame 5) was timed about
 half a pair late, because acquisition had confirmed the a correlator's
@@ -327,6 +351,45 @@ same frame is lost. The testbench printed ERROR frame 1: no packet from B
 target-ts-offset still fails on 99 frames at that pair, while the outer
 pairs pass and the largest RMS error of the three is 52.1 ps. No frame
 carried SHORT_EST.
+
+On 97aa6cc every one of the 299 delivered frames gave the true and
+reported times of the RTL of 80cc7e8 (section 3.4), and the same frame
+left no packet with the same state and RX counts. make target-ts-offset
+therefore still fails at 0, 0 ppm on 99 frames where 100 are required.
+
+3.4 Threshold floor from the peak
+---------------------------------
+
+The first-path threshold is the larger of a noise term and a floor from
+the estimate's peak magnitude (first-path unit description, section 2).
+On 97aa6cc the floor is the peak over 64, and on 80cc7e8 it was the peak
+over 16. A lower floor can change a frame's first path only where the
+floor of one of the two commits lies above the noise term.
+
+To find such frames, the three make targets were run again on a copy of
+the tree outside the repository, with the floor of 80cc7e8 and a print of
+both terms at every search of B's first-path unit. Its rtl/ tree was that
+of 80cc7e8 apart from comments and the print. The copy gave every figure
+and failed run of sections 3.1 to 3.3, and its run logs were compared with
+those of 97aa6cc frame by frame. The results are given in the following
+table.
+
+===================  ========  ==============  ===================  ============
+Make target          Searches  Noise term      Noise term over the  Frames with
+                               over the peak   floor of 80cc7e8     other times
+===================  ========  ==============  ===================  ============
+target-ts            300       0.170 to 0.251  2.72 or more         0 of 300
+target-ts-multipath  300       0.194 to 0.273  3.11 or more         0 of 300
+target-ts-offset     300       0.162 to 0.255  2.59 or more         0 of 299
+===================  ========  ==============  ===================  ============
+
+FP_FACTOR was 4.0 in every search. At -15 dB per sample the noise term was
+at least 2.59 times the floor of 80cc7e8 and 10.4 times that of 97aa6cc,
+so neither floor set the threshold in any of the 900 searches, the lost
+frame of seed 4008 included. These targets therefore do not exercise the
+lower floor. The two commits can set different thresholds only where the
+noise term lies under a sixteenth of the peak, at a higher SNR than these
+targets use, and no such frame was measured here.
 
 4 Bit error rate
 ================
@@ -442,19 +505,18 @@ and the unwrapped carrier within 2e-5 radian per sample.
 4.3 Results
 -----------
 
-The run on the present RTL (make target-ber) was made on 2026-12-21 from
-15:45 to 16:21 UTC on commit 80cc7e8, with 3 simulations and then 3 float
-decodes in parallel on a machine shared with other runs. All 72 runs
-passed, and every frame of both receivers was delivered with a good
-header. The amplifier gain was still from the first estimate pair to the
-end of every frame. The points are given in the following table, with the
-RTL errors of commit 2f53331 (rtl tree 56aa810, whose rake takes its
-pilot sum from pilots 4, 8 and 12, rake unit description, section 5.1,
-run from 22:51 to 23:26 UTC) and of the frozen RTL (commit 70d2620, rtl
-tree 5dbc5c1, run from 20:09 to 20:41 UTC) for comparison. The float
-receiver's counts were the same on the three commits at every point. The
-last column is the float receiver on the same samples with the noise
-raised by 0.5 dB.
+The run of make target-ber on commit 80cc7e8 was made on 2026-12-21 from
+15:45 to 16:21 UTC, with 3 simulations and then 3 float decodes in
+parallel on a machine shared with other runs. All 72 runs passed, and
+every frame of both receivers was delivered with a good header. The
+amplifier gain was still from the first estimate pair to the end of every
+frame. The points are given in the following table, with the RTL errors of
+commit 2f53331 (rtl tree 56aa810, whose rake takes its pilot sum from
+pilots 4, 8 and 12, rake unit description, section 5.1, run from 22:51 to
+23:26 UTC) and of the frozen RTL (commit 70d2620, rtl tree 5dbc5c1, run
+from 20:09 to 20:41 UTC) for comparison. The float receiver's counts were
+the same on the three commits at every point. The last column is the float
+receiver on the same samples with the noise raised by 0.5 dB.
 
 =======  ======  ======  ========  ========  ========  ======  ========  ==============
 Mapping  Eb/N0   RTL     RTL BER   RTL       RTL       Float   Float     Float errors,
@@ -525,19 +587,18 @@ Scoring                   dv/scripts/ber_compare.py --conditions
                           qpsk:20:-20,16qam:20:-20,qpsk:-20:20
 ========================  =================================================
 
-The run on the present RTL (make target-ber-offset) was made on
-2026-12-21 from 15:19 to 15:45 UTC on commit 80cc7e8, with 3 simulations
-and then 3 float decodes in parallel on a machine shared with other runs.
-All 52 runs passed, every frame of both receivers was delivered with a
-good header, and the amplifier gain was still from the first estimate
-pair to the end of every frame. The float receiver found the drift
-between the devices within 0.1 ppm of 40 ppm on every frame. The points
-are given in the following table, with the RTL errors of commit 2f53331
-(rtl tree 56aa810, run from 23:26 to 23:55 UTC) and of the frozen RTL
-(commit 70d2620, rtl tree 5dbc5c1, run from 20:00 to 20:44 UTC) for
-comparison. The float receiver's counts were the same on the three
-commits at every point. The last column is the float receiver on the
-same samples with the noise raised by 0.5 dB.
+The run of make target-ber-offset on commit 80cc7e8 was made on 2026-12-21
+from 15:19 to 15:45 UTC, with 3 simulations and then 3 float decodes in
+parallel on a machine shared with other runs. All 52 runs passed, every
+frame of both receivers was delivered with a good header, and the
+amplifier gain was still from the first estimate pair to the end of every
+frame. The float receiver found the drift between the devices within 0.1
+ppm of 40 ppm on every frame. The points are given in the following table,
+with the RTL errors of commit 2f53331 (rtl tree 56aa810, run from 23:26 to
+23:55 UTC) and of the frozen RTL (commit 70d2620, rtl tree 5dbc5c1, run
+from 20:00 to 20:44 UTC) for comparison. The float receiver's counts were
+the same on the three commits at every point. The last column is the float
+receiver on the same samples with the noise raised by 0.5 dB.
 
 =======  =======  ======  ======  ========  ========  ========  ======  ========  ==============
 A, B     Mapping  Eb/N0   RTL     RTL BER   RTL       RTL       Float   Float     Float errors,
@@ -820,10 +881,10 @@ lies more than one sample ahead of or behind the true time.
 
 The points were measured on commit 4505a55, whose correlator takes the
 energy reference as the larger parity sum of the STS unit description,
-section 4.1, and again on the present RTL of commit 80cc7e8, on
-2026-12-21 from 16:21 to 16:32 UTC with three simulations at a time,
-each with 10 runs of 10 frames on seeds 3001 to 3610. Both commits gave
-every figure of the following table, digit for digit, so none moved. STS_DIFF is given in 1/64 sample
+section 4.1, and again on commit 80cc7e8, on 2026-12-21 from 16:21 to
+16:32 UTC with three simulations at a time, each with 10 runs of 10 frames
+on seeds 3001 to 3610. Both commits gave every figure of the following
+table, digit for digit, so none moved. STS_DIFF is given in 1/64 sample
 (15.65 ps) over the frames with an STS path, and p95 is the 95th
 percentile of its magnitude. The requirements set no target for these
 figures.
@@ -912,13 +973,12 @@ Clock offsets             A +10 ppm, B -10 ppm
 7.2 Results
 -----------
 
-The run on the present RTL was made on 2026-12-21 from 15:10 to 15:19 UTC
-on commit 80cc7e8, with 3 simulations in parallel on a machine shared with
-other runs, and took 551 s. All 12 runs passed. The results are given in
-the following table, with those of commit 8d8f56f (run from 03:12 to
-03:18 UTC, 348 s, the same figures on 16b4fbf) and of the release RTL
-(commit 70d2620), where the count of commits inside a frame was not
-recorded.
+The run on commit 80cc7e8 was made on 2026-12-21 from 15:10 to 15:19 UTC,
+with 3 simulations in parallel on a machine shared with other runs, and
+took 551 s. All 12 runs passed. The results are given in the following
+table, with those of commit 8d8f56f (run from 03:12 to 03:18 UTC, 348 s,
+the same figures on 16b4fbf) and of the release RTL (commit 70d2620),
+where the count of commits inside a frame was not recorded.
 
 ==========================================  ===========  ===========  ===========
 Figure                                      70d2620      8d8f56f      80cc7e8
@@ -977,15 +1037,15 @@ The points were measured on commit 3e29f87 on 2026-12-21 from 05:05 to
 All 32 runs passed. An earlier run on commit b2e734f, before the changes
 of the STS first-path unit (6a6815a) and the host's write strobes
 (123be21), from 03:48 to 04:01 UTC, wrote the same 1,088 lines of results,
-byte for byte. The present RTL of commit 80cc7e8 was measured on
-2026-12-21 from 16:32 to 16:37 UTC, 5.0 minutes with three simulations at
-a time (AOA_JOBS=3). All 32 runs passed, the runs wrote 1,088 lines of
-results, and every figure of the following table and the calibration runs'
-frame counts, COHERENCE and MEAN errors below came out as on 3e29f87,
-digit for digit, so none moved. The lines of the two commits were not
-compared byte for byte. The results are given in the following table, with
-every error in degrees. p95 is the 95th percentile of the angle error's
-magnitude. The requirements set no target for these figures.
+byte for byte. Commit 80cc7e8 was measured on 2026-12-21 from 16:32 to
+16:37 UTC, 5.0 minutes with three simulations at a time (AOA_JOBS=3). All
+32 runs passed, the runs wrote 1,088 lines of results, and every figure of
+the following table and the calibration runs' frame counts, COHERENCE and
+MEAN errors below came out as on 3e29f87, digit for digit, so none moved.
+The lines of the two commits were not compared byte for byte. The results
+are given in the following table, with every error in degrees. p95 is the
+95th percentile of the angle error's magnitude. The requirements set no
+target for these figures.
 
 ======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
 SNR     N_seg  Port  Frames  Invalid  Mean   RMS   p95   Max   PDoA mean  PDoA RMS
@@ -1021,17 +1081,20 @@ check found in every frame.
 The following are open for the measured targets.
 
 * make target-ts-multipath reports two failed runs on the present RTL
-  (commit 80cc7e8), as on 8d8f56f and 16b4fbf, because two of its 300
-  frames (seed 2006, frame 9, and seed 2021, frame 8, with B at -18 and
-  -17 ppm) carry a SHORT_EST flag from the estimate (section 3.2). The
+  (commit 97aa6cc), as on 80cc7e8, 16b4fbf and 8d8f56f, because two of its
+  300 frames (seed 2006, frame 9, and seed 2021, frame 8, with B at -18
+  and -17 ppm) carry a SHORT_EST flag from the estimate (section 3.2). The
   timestamps of these frames are valid and scored. On the release RTL
   three of its frames and two frames of make target-ts-offset at +20,
   -20 ppm carried the flag.
-* make target-ts-offset fails on the present RTL (commit 80cc7e8), as on
-  8d8f56f and 16b4fbf, because one frame of 100 at 0, 0 ppm (seed 4008,
-  frame 1) left no packet after B acquired its preamble and found no SFD
-  (section 3.3). The same frame was lost on commit 82e2a46. The RMS error
-  of every pair is under the limit.
+* make target-ts-offset fails on the present RTL (commit 97aa6cc), as on
+  80cc7e8, 16b4fbf and 8d8f56f, because one frame of 100 at 0, 0 ppm (seed
+  4008, frame 1) left no packet after B acquired its preamble and found no
+  SFD (section 3.3). The same frame was lost on commit 82e2a46. The RMS
+  error of every pair is under the limit.
+* The timestamp targets run at -15 dB per sample only, where the noise
+  term sets the first-path threshold in every frame, so none of them
+  measures the threshold floor from the peak (section 3.4).
 * The first-path spread correction covers a spread of up to 1.5 samples
   with at most one bin step in the estimate (first-path unit
   description, section 5). Frames with more steps, such as N_cir 64 at
