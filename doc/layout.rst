@@ -182,12 +182,12 @@ mub_rake  left edge                         u_store rows 0 to 2
 4 Results by unit
 =================
 
-Every unit is laid out from the present RTL (RTL tree a81d93f, commit
-ad0b120 and later) or from an earlier commit whose RTL of that unit and
-of the package is the same, by make pnr-UNIT in a clone of the
-repository on a shared machine. Cells are the placed standard cells
-without fill, tap and decap cells, and every die is square. The commit
-of each row is the export that the layout read, as follows:
+Every unit is laid out from the present RTL (RTL tree 6a25447, commit
+aef6888 and later) or from an earlier commit whose RTL of that unit and
+of the package is the same, by make pnr-UNIT on a shared machine. Cells
+are the placed standard cells without fill, tap and decap cells, and
+every die is square. The commit of each row is the export that the layout
+read, as follows:
 
 * mub_fe, mub_rx, mub_tx and mub_sts on commit e3fdda0 (RTL tree
   a8ee440), from 05:01 UTC, each on one core (PNR_CORES=1) and mub_sts on
@@ -195,13 +195,15 @@ of each row is the export that the layout read, as follows:
 * mub_cir on commit b7aeed1 (RTL tree eb14a5f) on two cores. Commit
   b7aeed1 differs from e3fdda0 in the RTL only by assertion code of
   mub_aoa that synthesis does not read.
-* mub_host, mub_aoa and mub_fp on commit 58a9663, whose RTL differs from
-  the present one only in mub_rake, one at a time on two cores from 14:48
-  UTC.
-* mub_acq and mub_rake on commit ad0b120 with the flow settings of commit
-  1343d84 (the M5 keep-out of section 3 and the cell padding of section
-  2), side by side from 16:07 UTC, mub_acq on two cores and mub_rake on
-  three.
+* mub_host and mub_aoa on commit 58a9663, whose RTL differs from the
+  present one only in mub_rake and mub_fp, one at a time on two cores
+  from 14:48 UTC.
+* mub_acq and mub_rake on commit ad0b120, whose RTL differs from the
+  present one only in mub_fp, with the flow settings of commit 1343d84
+  (the M5 keep-out of section 3 and the cell padding of section 2), side
+  by side from 16:07 UTC, mub_acq on two cores and mub_rake on three.
+* mub_fp on commit 97aa6cc (RTL tree 6a25447) on three cores, with the
+  flow settings of that commit.
 
 The size and route of each unit are given in the following table.
 
@@ -215,7 +217,7 @@ mub_host  58a9663  17,002    0       73.11     0           0      82        2
 mub_rx    e3fdda0  21,581    8       109.32    0           0      194       1
 mub_tx    e3fdda0  42,720    8       122.46    0           0      1,112     1
 mub_cir   b7aeed1  60,871    24      180.70    0           0      422       2
-mub_fp    58a9663  54,439    0       137.21    0           0      231       2
+mub_fp    97aa6cc  54,392    0       137.41    0           0      222       3
 mub_acq   ad0b120  73,313    20      224.10    0           0      385       2
 mub_sts   e3fdda0  100,982   0       175.81    0           0      309       2
 mub_rake  ad0b120  136,016   6       233.34    0           0      1,425     3
@@ -235,7 +237,7 @@ mub_host  58a9663  630.8     30.3     892.2     11.0     equal         10
 mub_rx    e3fdda0  1,409.9   39.0     1,589.9   5.2      equal         22
 mub_tx    e3fdda0  691.4     38.3     1,294.0   7.5      equal         42
 mub_cir   b7aeed1  1,188.3   10.2     1,664.7   2.8      equal         36
-mub_fp    58a9663  1,457.2   38.3     1,780.4   6.9      equal         435
+mub_fp    97aa6cc  1,383.9   37.2     1,751.0   6.2      equal         205
 mub_acq   ad0b120  687.0     28.0     1,430.0   5.9      equal         86
 mub_sts   e3fdda0  787.0     42.9     977.0     7.5      equal         525
 mub_rake  ad0b120  2.5       16.1     1,107.6   6.7      equal         109
@@ -309,15 +311,15 @@ control outputs are o_pready, o_pslverr, o_irq, o_tx_tready,
 o_rx_tvalid, o_dac_valid, o_rf_tx_en, o_rf_rx_en, o_gain and o_ant_sel.
 
 The results are given in the following table, measured by make pnr-gate
-on commit ad0b120 (RTL tree a81d93f, the present RTL) from a clone of the
-repository, from 15:31 UTC on a shared machine. The netlist is identical
-byte for byte to that of make synth on the same commit.
+on commit 97aa6cc (RTL tree 6a25447, the present RTL) on a shared
+machine. The netlist is identical byte for byte to that of make synth on
+the same commit.
 
 =====================================  ===============  =======  ==========
 Check                                  Netlist          Result   Run time
 =====================================  ===============  =======  ==========
-top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   8 s
-                                       455,651 cells
+top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   9 s
+                                       433,885 cells
 start from X (pnr-gate-xstart)         the same         passed   4 s
 =====================================  ===============  =======  ==========
 
@@ -325,10 +327,10 @@ In the start from X, every control output was known from the first clock
 of reset on, held the values of the interface specification in the clock
 in which i_rst_n rose and stayed known through the 64 idle clocks.
 
-The same checks passed on commit e3fdda0 on a netlist of 433,698 cells,
-on commit 9ca036b on one of 398,617 cells,
-on commit 353e408 on one of 382,504 cells, and on commit 70d2620, the RTL
-of release 1.0, on one of 320,343 cells.
+The same checks passed on commit ad0b120 on a netlist of 455,651 cells,
+on commit e3fdda0 on one of 433,698 cells, on commit 9ca036b on one of
+398,617 cells, on commit 353e408 on one of 382,504 cells, and on commit
+70d2620, the RTL of release 1.0, on one of 320,343 cells.
 
 On commit 5d31259, with the angle-of-arrival registers of mub_host, the
 start from X failed while top_regs passed. o_rf_rx_en became unknown
@@ -341,12 +343,13 @@ pessimism of the cell models rather than from the logic. Since commit
 123be21 the host forces its strobes to zero outside an access phase, and
 the check passes.
 
-Both checks were shown to fail on the netlist of release 1.0 by the
-deliberate test bugs below, which were not applied to the netlist of
-commit e3fdda0. With o_pslverr tied low in a copy of the netlist, a
-deliberate test bug that is not part of the design, top_regs reports
-eight errors. With no reset clock (the testbench parameter RESET_CLOCKS
-set to 0), the start from X reports every control output unknown.
+Both checks were shown to fail on the netlists of release 1.0 and of
+commit 97aa6cc by the deliberate test bugs below, which were not applied
+to the netlists of the commits between them. With o_pslverr tied low in a
+copy of the netlist, a deliberate test bug that is not part of the
+design, top_regs reports eight errors. With no reset clock (the testbench
+parameter RESET_CLOCKS set to 0), the start from X reports every control
+output unknown.
 
 7 Routing at the memory macros
 ==============================
@@ -625,10 +628,11 @@ The following steps were not run:
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
 * make pnr as one run, as the units were laid out by make pnr-UNIT from
-  exports of commits e3fdda0, b7aeed1, 58a9663 and ad0b120, and make
-  pnr-gate was run alone (section 6);
+  exports of commits e3fdda0, b7aeed1, 58a9663, ad0b120 and 97aa6cc, and
+  make pnr-gate was run alone (section 6);
 * the layout flow with a second seed on any unit but mub_acq;
-* the deliberate test bugs of section 6 on the netlist of commit e3fdda0;
+* the deliberate test bugs of section 6 on the netlists between release
+  1.0 and commit 97aa6cc;
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
 * the equivalence of the synthesized netlist of mub_top against the RTL
