@@ -126,12 +126,13 @@ error of the synthesis run.
 5 Results
 =========
 
-The rows of mub_top, mub_host, mub_acq, mub_fp, mub_rake and mub_aoa are
-measured on commit ad0b120 of 2026-12-21 (RTL tree a81d93f), the present
-RTL, from one clone of the repository on a shared machine. The row of
-mub_top is measured by make synth from 15:30 UTC with two synthesis
-threads, and the unit rows by make synth-UNIT from 16:08 UTC with one.
-The rows of mub_rx and mub_sts are those of make synth-UNIT on commit
+The rows of mub_top and mub_fp are measured on commit 97aa6cc (RTL tree
+6a25447), the present RTL, on a shared machine. The row of mub_top is
+measured by make synth with two synthesis threads, and that of mub_fp by
+make synth-fp with one. The rows of mub_host, mub_acq, mub_rake and
+mub_aoa are those of make synth-UNIT on commit ad0b120 (RTL tree
+a81d93f), whose RTL differs from the present one only in mub_fp. The
+rows of mub_rx and mub_sts are those of make synth-UNIT on commit
 e3fdda0, and the rows of mub_tx, mub_fe and mub_cir those of make
 synth-units on commit 353e408. The RTL of these five units and the
 package did not change since, apart from the configuration port of
@@ -155,61 +156,71 @@ mub_tx    353e408  36,126     6,433      6,903.6     1,193.7    32.3
 mub_fe    353e408  10,138     1,210      1,266.1     1,373.3    17.5
 mub_acq   ad0b120  63,239     15,707     14,733.6    1,008.9    18.9
 mub_cir   353e408  41,906     8,123      12,314.7    1,428.9    7.8
-mub_fp    ad0b120  49,681     8,881      7,098.2     1,326.9    21.6
+mub_fp    97aa6cc  49,929     8,879      7,118.9     1,319.6    21.6
 mub_rake  ad0b120  110,552    23,532     17,458.9    107.7      31.3
 mub_rx    e3fdda0  16,618     4,283      4,645.9     1,511.2    -0.1
 mub_sts   e3fdda0  93,165     11,087     11,807.4    946.0      19.3
 mub_aoa   ad0b120  11,519     1,074      1,406.8     825.6      37.8
-mub_top   ad0b120  455,651    83,348     80,985.9    569.1      17.5
+mub_top   97aa6cc  433,885    83,346     78,585.0    713.5      17.5
 ========  =======  =========  =========  ==========  =========  =========
 
 The area includes the 66 macros of mub_top. The timer's setup slack of
-mub_top on the same netlist is 760.1 ps. On commit e3fdda0, before this
+mub_top on the same netlist is 767.6 ps. On commit e3fdda0, before this
 RTL's changes to the host, acquisition, rake, first-path and
 angle-of-arrival units, the same run gave 433,698 cells, 83,160
-registers and 78,481.9 um2, with 724.5 ps of setup slack. The 188
+registers and 78,481.9 um2, with 724.5 ps of setup slack. The 186
 registers added since then are within 3 of the growth of those five
-units alone (mub_rake 159, mub_fp 21, mub_host 4, mub_acq 1, mub_aoa 0
-against their e3fdda0 or 353e408 rows). The cells of mub_top grew by
-21,953, far more than the five units when each is synthesized alone,
-and this difference was not traced. On commit 9ca036b, before the
+units alone (mub_rake 159, mub_fp 19, mub_host 4, mub_acq 1, mub_aoa 0
+against their e3fdda0 or 353e408 rows).
+
+On commit ad0b120, whose RTL differs from the present one only in the
+threshold floor of mub_fp, the same run gave 455,651 cells, 83,348
+registers and 80,985.9 um2, with 569.1 ps of setup slack, and a second run
+there gave the same netlist figures. Of the 21,766 cells that mub_top lost
+with the change, two are registers. Most of the others are in the mapping
+of adders, with 10,039 more full-adder cells (FAx1) and 19,769 fewer
+XOR2x2, XNOR2x2 and MAJx2 cells, and the remainder is spread over other
+logic cells. mub_fp alone grew by 248 cells with the same change. The
+netlist does not keep the hierarchy of its logic cells, so the changed
+adders were not assigned to a unit, and why a change of two registers in
+mub_fp moves them was not traced. On commit 9ca036b, before the
 angle-of-arrival unit, mub_top held 398,617 cells. mub_tx holds a second
-AES core and chip generator of its own, so mub_top holds two of each.
-The worst setup paths of mub_top are given in the following table.
+AES core and chip generator of its own, so mub_top holds two of each. The
+worst setup paths of mub_top are given in the following table.
 
 =========  =====  =================================  ==========================
 Slack      Cells  Start                              End
 =========  =====  =================================  ==========================
-569.1      5      u_acq.u_metric.u_b_delay.g_ram     macro read address of
-                  .wr_addr_r[2]                      u_acq.u_golay.g_stage[7]
-                                                     and u_acq.u_metric
-                                                     .u_b_delay
-702.6      12     i_paddr[8]                         o_prdata[22]
-1,005.5    8      i_tx_tlast                         u_tx.u_fifo.look_r[0][18]
+713.5      13     i_paddr[7]                         o_prdata[30]
+913.7      12     i_tx_tlast                         u_tx.u_fifo.look_r[1][14]
+1,196.9    9      u_acq.u_metric.u_b_delay.g_ram     u_rake.u_store.wr_addr_r[4]
+                  .wr_addr_r[0]
 =========  =====  =================================  ==========================
 
-The first is the worst path between registers, from a delay-line address
-counter of mub_acq to the read address of two macros. Synthesis merges
+The first is the APB read path, which passes from the address to the read
+data within one clock and so carries both port budgets. The third is the
+worst path between registers, from a delay-line address counter of mub_acq
+into the write address of the sample store of mub_rake. Synthesis merges
 the counters of several delay lines that count alike from reset, also
-across units (the same counter drives u_rake.u_store.wr_addr_r), so the
-counter drives many loads. On commit e3fdda0 this path had 1,322.5 ps of
-slack, and why it lost 753 ps was not traced. The second is the APB read
-path, which passes from the address to the read data within one clock
-and so carries both port budgets. The worst path of a unit alone is in
-mub_rake, from the input i_rxhdr into end_blocks_r, with 107.7 ps of
-slack after the input budget of 30% of the period. The worst path of
-mub_sts alone, on commit e3fdda0, is an input-to-output path (946.0 ps),
-and its worst path between registers runs from the pair sums of the
-second correlator into its energy (u_corr_other.pair_re_r to
-u_corr_other.energy_odd_r, 29 cells), with 1,862.7 ps. The hold slack of
--0.1 ps in mub_rx alone (total -3.8 ps) is within the accuracy of a
-timing without wires and does not appear in mub_top or in the layout of
-mub_rx (Mirabilite-UWB layout and sign-off, section 4).
+across units, so the counter drives many loads. Its path from bit 2 to the
+read address of the macros of u_acq.u_golay.g_stage[7] and
+u_acq.u_metric.u_b_delay has 1,343.8 ps of slack. It had 1,322.5 ps on
+commit e3fdda0 and 569.1 ps on commit ad0b120, where it was the worst path
+of mub_top. The worst path of a unit alone is in mub_rake, from the input
+i_rxhdr into end_blocks_r, with 107.7 ps of slack after the input budget
+of 30% of the period. The worst path of mub_sts alone, on commit e3fdda0,
+is an input-to-output path (946.0 ps), and its worst path between
+registers runs from the pair sums of the second correlator into its energy
+(u_corr_other.pair_re_r to u_corr_other.energy_odd_r, 29 cells), with
+1,862.7 ps. The hold slack of -0.1 ps in mub_rx alone (total -3.8 ps) is
+within the accuracy of a timing without wires and does not appear in
+mub_top or in the layout of mub_rx (Mirabilite-UWB layout and sign-off,
+section 4).
 
 6 Structural checks
 ===================
 
-The netlist of mub_top on commit ad0b120 holds no latch and no
+The netlist of mub_top on commit 97aa6cc holds no latch and no
 combinational loop, and no array of flops exceeds 4,096 bits. Flop arrays
 are found by instance name, so a large store written as many separately
 named registers would not be found. The largest arrays of flops are given
@@ -241,6 +252,7 @@ each unit and the last on the netlist of mub_top.
 * the equivalence check of the netlist against the RTL;
 * simulation of the netlist.
 
-make synth-UNIT of mub_fe, mub_tx, mub_cir, mub_rx and mub_sts was not
-run on commit ad0b120, so their rows in section 5 are those of the
-commits given there.
+make synth-UNIT was run on the present RTL for mub_fp alone. The other
+rows of section 5 are those of the commits given there, whose RTL of
+each unit and of the package is the present one, apart from the
+configuration port of mub_tx, mub_fe and mub_cir.
