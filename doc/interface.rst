@@ -746,11 +746,13 @@ estimate (section 3.5 there). The rails are 24-bit two's complement. For a
 single path with no noise every bin but the two plateau bins of the path
 is zero, apart from the correlation of the sample quantization and the
 residue of the DC removal, which takes in the preamble's own mean. That
-residue is -32 N_cir times the held DC estimate of each rail in every
-bin, plus the partial code sums of the estimate's steps during the first
-estimate pair. For a path whose chips reach the ADC at +-10 steps, the
-level at which the transmitter sends the preamble, the residue is at most
-1/400 of the plateau at every N_cir.
+residue is -32 times the held DC estimate of each rail in every bin for
+each accumulated pair, plus the partial code sums of the DC estimate's
+steps within the first estimate pair, whose samples pass the DC removal
+before the hold rises. For a path whose chips reach the ADC at +-10
+steps, the level at which the transmitter sends the preamble, a
+calculation of the front end's DC loop with the hold at every point of
+that pair bounds the residue at 1/400 of the plateau at every N_cir.
 
 CIR_INFO.VALID is set when the estimate of a frame with at least one
 folded two-pair group has been read out to the first-path unit and the rake,

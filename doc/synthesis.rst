@@ -176,14 +176,15 @@ against their e3fdda0 or 353e408 rows).
 On commit ad0b120, whose RTL differs from the present one only in the
 threshold floor of mub_fp, the same run gave 455,651 cells, 83,348
 registers and 80,985.9 um2, with 569.1 ps of setup slack, and a second run
-there gave the same netlist figures. Of the 21,766 cells that mub_top lost
-with the change, two are registers. Most of the others are in the mapping
-of adders, with 10,039 more full-adder cells (FAx1) and 19,769 fewer
-XOR2x2, XNOR2x2 and MAJx2 cells, and the remainder is spread over other
-logic cells. mub_fp alone grew by 248 cells with the same change. The
-netlist does not keep the hierarchy of its logic cells, so the changed
-adders were not assigned to a unit, and why a change of two registers in
-mub_fp moves them was not traced. On commit 9ca036b, before the
+there gave the same netlist figures. mub_top holds 21,766 fewer cells on
+97aa6cc than on ad0b120, 2 of them registers. Most of the others are in
+the mapping of adders, with 10,039 more full-adder cells (FAx1) and
+19,769 fewer XOR2x2, XNOR2x2 and MAJx2 cells on 97aa6cc, and the
+remainder is spread over other logic cells. mub_fp alone holds 248 more
+cells on 97aa6cc than on ad0b120. The netlist does not keep the hierarchy
+of its logic cells, so the changed adders were not assigned to a unit,
+and why a difference of two registers in mub_fp moves them was not
+traced. On commit 9ca036b, before the
 angle-of-arrival unit, mub_top held 398,617 cells. mub_tx holds a second
 AES core and chip generator of its own, so mub_top holds two of each. The
 worst setup paths of mub_top are given in the following table.
