@@ -111,13 +111,13 @@ known.
 =========
 
 The figures below were measured by ``make coverage`` as part of a CI run
-(.ci/run) from a fresh clone of commit 2958adc, the present RTL, on 21
+(.ci/run) from a fresh clone of commit dd61fa3, the present RTL, on 21
 December 2026, with eight job slots on an 8-core machine. The first seed
 of every entry of the lists of dv/coverage.mk was run, and every seed of
-an entry with a known issue, 297 runs in all. 294 runs passed and the
+an entry with a known issue, 300 runs in all. 297 runs passed and the
 three runs listed in dv/coverage/known_issues.txt failed as listed
-(section 5). The target took 34 minutes of wall time beside the other CI
-steps and 7,611 processor seconds. On the same data the totals without
+(section 5). The target took 45 minutes of wall time beside the other CI
+steps and 9,350 processor seconds. On the same data the totals without
 exclusions are 98.8% of lines (6381/6456) and 97.0% of branches
 (2772/2857).
 
@@ -140,7 +140,7 @@ tx         691/695           99.4      265/266           99.6
 Total      6372/6414         99.3      2763/2808         98.4
 =========  ================  ========  ================  ==========
 
-All 158 cover points listed by the entries of these lists were hit.
+All 159 cover points listed by the entries of these lists were hit.
 
 4.1 Lowest file
 ---------------
