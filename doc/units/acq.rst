@@ -87,13 +87,17 @@ The first detected sample opens a candidate window of 670 clocks (2,010
 samples). The largest detected sample of the 13 clocks before it is kept
 as well, and when that sample is larger the window opens at its clock
 instead. The look-back and the window together span a whole pair. The
-largest detected metric in the window is the detection, at index P_det. A detected sample over four times the largest so far starts
-the window again, and so does such a sample while the confirmation is
-still pending, which drops the candidate. A noise crossing just ahead of
-a strong preamble then cannot leave a weak candidate that a sidelobe of
-the next pair would confirm. The detection is confirmed when a sample within two of
-P_det + 2,048 is detected as well, and the largest such sample is the
-acquired peak. Without it the search resumes at once.
+largest detected metric in the window is the detection, at index P_det.
+A detected sample over four times the largest so far starts the window
+again. After the window has closed, such a sample drops the candidate and
+opens a new window on itself in every clock up to and including the clock
+in which the confirmation fails, the first clock after the close among
+them. A noise crossing just ahead of a strong preamble then cannot leave a
+weak candidate that a sidelobe of the next pair would confirm. The
+detection is confirmed when a sample within two of P_det + 2,048 is
+detected as well, and the largest such sample is the acquired peak. A
+confirmation takes precedence over such a sample in its own clock. Without
+a confirmation the search resumes at once.
 
 The look-back opens only when the correlator, the 1,024-sample delay and
 the metric pipeline hold samples of the running front end, and the search

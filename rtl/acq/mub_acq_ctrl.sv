@@ -495,8 +495,9 @@ module mub_acq_ctrl
   // pending means the window closed just ahead of the first a peak. The
   // candidate is dropped and a new window opens on that sample, because a
   // weak candidate would otherwise be confirmed by a sidelobe of the next
-  // pair.
-  assign abandon = (state_r == ST_CONFIRM) && !arm_pending_r && !i_trk_done && cand_grow;
+  // pair. This holds from the clock after the window closes, in which the
+  // confirmation is not armed, to the clock of a failed confirmation.
+  assign abandon = (state_r == ST_CONFIRM) && cand_grow && !(i_trk_done && i_trk_found);
 
   // An acquisition decided in the clock of rx_cmd.restart wins. The frame
   // takes its settings in the next clock, with tl.frame_start, so it runs
@@ -652,7 +653,7 @@ module mub_acq_ctrl
           end
 
           ST_CONFIRM: begin
-            if (arm_pending_r) begin
+            if (arm_pending_r && !abandon) begin
               fq_go_r       <= 1'b1;
               fq_mode_r     <= FQ_FIRST;
               fq_odd_r      <= 1'b0;
