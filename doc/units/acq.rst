@@ -497,6 +497,17 @@ acq_abort_after_acq        rx_cmd.arm low in the clock of acq_evt.acquired and
                            rising in the abort clock: one tl.abort, no pair or
                            time-out, the openings of section 3 after the restart,
                            the same preamble acquired again with the frame checks
+acq_grow_close             a single pair at -9 dB per sample opens the window, and
+                           a preamble at +9 dB per sample, 0.81 sample past the
+                           grid, follows with its first a peak swept over 19
+                           offsets around the first clock after the close, as
+                           found with the single pair alone. Wherever a
+                           detected sample over four times the candidate falls in
+                           that clock, it is the candidate in the next clock, lies
+                           on the strong a peak, and the first tracked pair is k = 2.
+                           At least one offset must do so
+acq_grow_failed            as acq_grow_close, with the sweep around the clock in
+                           which the single pair's confirmation fails
 acq_weak_sfd_pair          the recorded front-end output of a frame at -15 dB per
                            sample with one weak SFD pair (below). The frame checks
                            against the float receiver's references except the

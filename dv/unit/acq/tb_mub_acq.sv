@@ -21,6 +21,10 @@ module tb_mub_acq;
   localparam int NOISE_PAIRS_MAX = 300;
   localparam int DATA_TRACK_PAIRS = 10;
   localparam int CAPTURE_PAIRS = 4;
+  localparam real EDGE_WEAK_AMP = 0.5;
+  localparam real EDGE_STRONG_AMP = 4.0;
+  localparam real EDGE_DELAY = 0.81;
+  localparam int EDGE_SPAN = 9;
   // Accepted carrier-offset error, 1 ppm of the carrier
   localparam real FREQ_TOL_HZ = 7987.2;
 
@@ -624,6 +628,62 @@ module tb_mub_acq;
     if (rst_n && evt.acquired) pair_weak.delete();
     if (rst_n && u_acq.u_ctrl.raw_hit_r5 && !u_acq.u_ctrl.in_search) begin
       pair_weak[int'(u_acq.u_ctrl.pair_num_r)] = u_acq.u_ctrl.raw_weak_r5;
+    end
+  end
+
+  // ===========================================================================
+  // Sample over four times the candidate at an edge of the confirmation
+  // ===========================================================================
+  // The edge clock is the first clock after the window closes (EDGE_CLOSE)
+  // or the clock of a failed confirmation (EDGE_FAILED). A detected sample
+  // there over four times the candidate must become the candidate of a new
+  // window in the next clock.
+  localparam int EDGE_NONE = 0;
+  localparam int EDGE_CLOSE = 1;
+  localparam int EDGE_FAILED = 2;
+
+  int                 edge_kind = EDGE_NONE;
+  int                 edge_hits = 0;
+  longint             edge_clocks[$];
+  longint             edge_bases[$];
+  bit                 edge_pending = 1'b0;
+  logic  [SIDX_W-1:0] edge_idx;
+  logic  [mub_acq_pkg::WIN_W-1:0] edge_m;
+  logic  [SIDX_W-1:0] lane2_idx_last;
+
+  always @(posedge clk) begin
+    logic [SIDX_W-1:0] base;
+    bit                at_edge;
+    base = lane2_idx_last - SIDX_W'(2);
+    lane2_idx_last = u_acq.u_ctrl.lane2_idx_b1;
+    if (rst_n && edge_kind != EDGE_NONE) begin
+      if (edge_pending) begin
+        edge_pending = 1'b0;
+        check(u_acq.u_ctrl.state_r == 3'd2 && u_acq.u_ctrl.cand_idx_r == edge_idx
+              && u_acq.u_ctrl.cand_m_r == edge_m, $sformatf(
+              "sample %0d (metric %0d) over four times the candidate not taken: state %0d, candidate %0d (metric %0d)",
+              edge_idx, edge_m, u_acq.u_ctrl.state_r, u_acq.u_ctrl.cand_idx_r,
+              u_acq.u_ctrl.cand_m_r));
+      end
+      if (edge_kind == EDGE_CLOSE) begin
+        at_edge = u_acq.u_ctrl.state_r == 3'd3 && u_acq.u_ctrl.arm_pending_r;
+      end else begin
+        at_edge = u_acq.u_ctrl.state_r == 3'd3 && u_acq.trk_done && !u_acq.trk_found;
+      end
+      at_edge = at_edge && rx_cmd.arm && !u_acq.u_ctrl.restart;
+      if (at_edge) begin
+        edge_clocks.push_back(cycle);
+        edge_bases.push_back(longint'(base));
+      end
+      if (at_edge && u_acq.u_ctrl.any_det_b2
+          && {2'b00, u_acq.u_ctrl.best_b2.m} > {u_acq.u_ctrl.cand_m_r, 2'b00}) begin
+        edge_hits++;
+        edge_pending = 1'b1;
+        edge_idx     = u_acq.u_ctrl.best_idx_b2;
+        edge_m       = u_acq.u_ctrl.best_b2.m;
+        $display("%0d: sample %0d (metric %0d) over four times the candidate %0d (metric %0d)",
+                 cycle, edge_idx, edge_m, u_acq.u_ctrl.cand_idx_r, u_acq.u_ctrl.cand_m_r);
+      end
     end
   end
 
@@ -1604,6 +1664,85 @@ module tb_mub_acq;
           frame_under_test  = -1;
           wait_clocks(2000);
         end
+      end
+
+      // A single weak pair opens the window, and a strong preamble's first a
+      // peak is placed at the edge clock, found with the weak pair alone.
+      // Its offset is then swept sample by sample around that clock, because
+      // the strong preamble's energy and the noise can move the edge clock.
+      "grow_edge": begin
+        string  edge_name;
+        longint start;
+        longint edge_offset;
+        int     weak_frame;
+        int     strong_frame;
+        int     hits;
+        int     waited;
+        max_cycles  = 400000;
+        noise_sigma = 1.0;
+        if (!$value$plusargs("edge=%s", edge_name)) edge_name = "close";
+        edge_kind = (edge_name == "failed") ? EDGE_FAILED : EDGE_CLOSE;
+        wait_clocks(1200);
+
+        // Edge clock of the weak pair alone
+        start = start_after(300);
+        start = start - start % LANES;
+        add_frame(start, 0.0, 0.0, EDGE_WEAK_AMP, 1, -1);
+        frames[0].chips = new[2 * GOLAY_LEN] (frames[0].chips);
+        waited = 0;
+        while (edge_clocks.size() == 0 && waited < 3 * PAIR_SAMPLES / LANES) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(edge_clocks.size() == 1 && edge_hits == 0, $sformatf(
+              "the weak pair alone gave %0d edge clocks and %0d samples over four times",
+              edge_clocks.size(), edge_hits));
+        if (edge_clocks.size() == 0) edge_bases.push_back(start);
+        edge_offset = edge_bases[0] - start;
+        $display("weak pair from %0d: edge clock holds samples from %0d on", start, edge_bases[0]);
+        wait_clocks(PAIR_SAMPLES / LANES);
+        frames[0].active = 1'b0;
+
+        for (int shift = -EDGE_SPAN; shift <= EDGE_SPAN; shift++) begin
+          clear_frame_record();
+          @(negedge clk);
+          rx_cmd.abort = 1'b1;
+          @(negedge clk);
+          rx_cmd.abort = 1'b0;
+          wait_clocks(1200);
+          start = start_after(300);
+          start = start - start % LANES;
+          weak_frame = num_frames;
+          add_frame(start, 0.0, 0.0, EDGE_WEAK_AMP, 1, -1);
+          frames[weak_frame].chips = new[2 * GOLAY_LEN] (frames[weak_frame].chips);
+          strong_frame = num_frames;
+          add_frame(start + edge_offset - 2 * (GOLAY_LEN - 1) + shift, EDGE_DELAY, 0.0,
+                    EDGE_STRONG_AMP, 16, -1);
+          frame_under_test = strong_frame;
+          hits = edge_hits;
+          waited = 0;
+          while (first_pair_k < 0 && waited < 6 * PAIR_SAMPLES / LANES) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (edge_hits > hits) begin
+            $display("shift %0d: strong a peak at %0.1f, first tracked pair k=%0d", shift,
+                     expected_peak(strong_frame, 0), first_pair_k);
+            check(fabs(real'(edge_idx) - expected_peak(strong_frame, 0) - 0.5) <= 1.0, $sformatf(
+                  "shift %0d: sample %0d over four times the candidate, strong a peak at %0.1f",
+                  shift, edge_idx, expected_peak(strong_frame, 0)));
+            // Detected on pair 0 and confirmed on pair 1, so pair_num 1 is k = 2
+            check(first_pair_k == 2, $sformatf(
+                  "shift %0d: detected on the strong frame's pair 0, first tracked pair is k=%0d",
+                  shift, first_pair_k));
+          end
+          frames[weak_frame].active   = 1'b0;
+          frames[strong_frame].active = 1'b0;
+          frame_under_test = -1;
+        end
+        $display("grow_edge %s: %0d of %0d offsets put the strong a peak in the edge clock", edge_name,
+                 edge_hits, 2 * EDGE_SPAN + 1);
+        check(edge_hits >= 1, "no offset put a sample over four times the candidate in the edge clock");
       end
 
       default: fail($sformatf("unknown test %s", test_name));
