@@ -642,14 +642,14 @@ module tb_mub_acq;
   localparam int EDGE_CLOSE = 1;
   localparam int EDGE_FAILED = 2;
 
-  int                 edge_kind = EDGE_NONE;
-  int                 edge_hits = 0;
-  longint             edge_clocks[$];
-  longint             edge_bases[$];
-  bit                 edge_pending = 1'b0;
-  logic  [SIDX_W-1:0] edge_idx;
-  logic  [mub_acq_pkg::WIN_W-1:0] edge_m;
-  logic  [SIDX_W-1:0] lane2_idx_last;
+  int                                edge_kind = EDGE_NONE;
+  int                                edge_hits = 0;
+  longint                            edge_clocks[$];
+  longint                            edge_bases[$];
+  bit                                edge_pending = 1'b0;
+  logic   [              SIDX_W-1:0] edge_idx;
+  logic   [mub_acq_pkg::WIN_W - 1:0] edge_m;
+  logic   [              SIDX_W-1:0] lane2_idx_last;
 
   always @(posedge clk) begin
     logic [SIDX_W-1:0] base;
