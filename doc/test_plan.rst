@@ -533,8 +533,7 @@ top_rx_acq_confirm           A to B on one path at 0.3 ADC step of noise     Int
                              frame's first sample reaches its ADC in a
                              listed clock N after reset, 0.81 sample past
                              the grid: RX_ACQ in clock N + 1,408 on pair 1,
-                             and every frame delivered whole. A known issue
-                             on seeds 1 and 3 (section 4)
+                             and every frame delivered whole (section 4)
 ===========================  ==============================================  ===============================  ===========================
 
 The loopback tests run at 10 dB per-sample SNR unless stated otherwise.
@@ -636,8 +635,8 @@ The faults that the first runs of this list showed (frames after the
 first flagged SHORT_EST or lost, an SFD never found on one seed, and the
 RAM wrapper's address assertions firing from a random start) were fixed in
 acquisition and in the RAM enables, and every test of the list passes
-but top_rx_hdr_gap_low and top_rx_acq_confirm, which are marked as known
-issues in dv/tests/top.yaml (below).
+but top_rx_hdr_gap_low, which is marked as a known issue in
+dv/tests/top.yaml (below).
 At rate code 5 the payload can still fail its CRC-32 at low per-sample SNR,
 which the DAC error floor of the air interface specification, section 11,
 and the channel's own inter-chip interference allow.
@@ -723,7 +722,21 @@ and b cross terms do not cancel, and the design review (finding 3) allows
 only whole groups. Since commit ac33ddc such an estimate is empty, and the
 test passes.
 
-The following tests are marked as known issues.
+top_rx_acq_confirm places each frame at a fixed offset after B's reset,
+and the channel's noise is seeded again in the last clock of that reset,
+so a seed and an offset always give the same samples at B. Its offsets
+were found by running the test on every N from 720 to 1,039 and from
+5,000 to 5,239 with seeds 1 to 4 (2,240 frames). At commit 3663bf9 five
+of those frames were confirmed on pair 2, with RX_ACQ 2,091 clocks after
+the first sample (N of 755 and 5,106 on seed 1, and 755, 1,011 and 5,107
+on seed 3), and were still delivered whole. Every other frame gave RX_ACQ
+exactly 1,408 clocks after its first sample, which the test takes as the
+expected clock. After the mend of the search at the window close (commit
+3dca3c8) the same sweep gave 1,408 clocks and pair 1 for all 2,240
+frames, each delivered whole. The sweep is not in the repository, and the
+test repeats the late offsets with their neighbours.
+
+The following test is marked as a known issue.
 
 * top_rx_hdr_gap_low sets DET_THRESHOLD to 3.0 times the noise mean. B
   then opens 22 to 30 tracks on the 500-octet data section. At commit
@@ -737,16 +750,6 @@ The following tests are marked as known issues.
   over four runs of seeds 1 and 2, with one packet from the data section
   and the assertion firing, so the test keeps its mark. At the default
   threshold no false SFD was seen.
-* top_rx_acq_confirm fails on seeds 1 and 3 at commit 3663bf9. At the
-  late offsets (755 and 5,106 on seed 1, and 755, 1,011 and 5,107 on
-  seed 3) RX_ACQ comes 2,091 clocks after the frame's first sample, which
-  is pair 2 by the timing of interface specification 5.5, and the frame is
-  still delivered whole. The offsets were found by running the test over
-  every N from 720 to 1,039 and from 5,000 to 5,239 on seeds 1 to 4
-  (2,240 frames). Every other frame of those runs gave RX_ACQ exactly
-  1,408 clocks after its first sample and was delivered whole, so the
-  expected clock is taken from those neighbouring offsets. The sweep is
-  not in the repository, and the test repeats only the listed offsets.
 
 In continuous mode a false alarm after a frame starts a receive frame,
 which clears CIR_INFO.VALID before the testbench reads the estimate. This
