@@ -23,6 +23,7 @@ module tb_mub_acq;
   localparam int CAPTURE_PAIRS = 4;
   localparam real EDGE_WEAK_AMP = 0.5;
   localparam real EDGE_STRONG_AMP = 4.0;
+  localparam real EDGE_MID_AMP = 0.6;
   localparam real EDGE_DELAY = 0.81;
   localparam int EDGE_SPAN = 9;
   // Accepted carrier-offset error, 1 ppm of the carrier
@@ -637,10 +638,14 @@ module tb_mub_acq;
   // The edge clock is the first clock after the window closes (EDGE_CLOSE)
   // or the clock of a failed confirmation (EDGE_FAILED). A detected sample
   // there over four times the candidate must become the candidate of a new
-  // window in the next clock.
+  // window in the next clock. With EDGE_OPEN a detected sample in the clock
+  // of a failed confirmation that is not over four times the candidate must
+  // open a window as a first crossing in ST_SEARCH does, so the candidate in
+  // the next clock is that sample or the look-back's larger one.
   localparam int EDGE_NONE = 0;
   localparam int EDGE_CLOSE = 1;
   localparam int EDGE_FAILED = 2;
+  localparam int EDGE_OPEN = 3;
 
   int                                edge_kind = EDGE_NONE;
   int                                edge_hits = 0;
@@ -648,16 +653,25 @@ module tb_mub_acq;
   longint                            edge_bases[$];
   bit                                edge_pending = 1'b0;
   logic   [              SIDX_W-1:0] edge_idx;
+  logic   [              SIDX_W-1:0] edge_det_idx;
   logic   [mub_acq_pkg::WIN_W - 1:0] edge_m;
   logic   [              SIDX_W-1:0] lane2_idx_last;
 
   always @(posedge clk) begin
     logic [SIDX_W-1:0] base;
     bit                at_edge;
+    bit                grow;
     base = lane2_idx_last - SIDX_W'(2);
     lane2_idx_last = u_acq.u_ctrl.lane2_idx_b1;
     if (rst_n && edge_kind != EDGE_NONE) begin
-      if (edge_pending) begin
+      if (edge_pending && edge_kind == EDGE_OPEN) begin
+        edge_pending = 1'b0;
+        check(u_acq.u_ctrl.state_r == 3'd2 && u_acq.u_ctrl.cand_idx_r == edge_idx
+              && u_acq.u_ctrl.cand_m_r == edge_m, $sformatf(
+              "sample %0d at the failed confirmation did not open a window: expected state 2, candidate %0d (metric %0d), seen state %0d, candidate %0d (metric %0d)",
+              edge_idx, edge_idx, edge_m, u_acq.u_ctrl.state_r, u_acq.u_ctrl.cand_idx_r,
+              u_acq.u_ctrl.cand_m_r));
+      end else if (edge_pending) begin
         edge_pending = 1'b0;
         check(u_acq.u_ctrl.state_r == 3'd2 && u_acq.u_ctrl.cand_idx_r == edge_idx
               && u_acq.u_ctrl.cand_m_r == edge_m, $sformatf(
@@ -671,18 +685,35 @@ module tb_mub_acq;
         at_edge = u_acq.u_ctrl.state_r == 3'd3 && u_acq.trk_done && !u_acq.trk_found;
       end
       at_edge = at_edge && rx_cmd.arm && !u_acq.u_ctrl.restart;
+      grow = {2'b00, u_acq.u_ctrl.best_b2.m} > {u_acq.u_ctrl.cand_m_r, 2'b00};
       if (at_edge) begin
         edge_clocks.push_back(cycle);
         edge_bases.push_back(longint'(base));
       end
-      if (at_edge && u_acq.u_ctrl.any_det_b2
-          && {2'b00, u_acq.u_ctrl.best_b2.m} > {u_acq.u_ctrl.cand_m_r, 2'b00}) begin
+      if (at_edge && u_acq.u_ctrl.any_det_b2 && edge_kind != EDGE_OPEN && grow) begin
         edge_hits++;
         edge_pending = 1'b1;
         edge_idx     = u_acq.u_ctrl.best_idx_b2;
         edge_m       = u_acq.u_ctrl.best_b2.m;
         $display("%0d: sample %0d (metric %0d) over four times the candidate %0d (metric %0d)",
                  cycle, edge_idx, edge_m, u_acq.u_ctrl.cand_idx_r, u_acq.u_ctrl.cand_m_r);
+      end
+
+      // Opening as in ST_SEARCH, the look-back's sample when it is larger
+      if (at_edge && u_acq.u_ctrl.any_det_b2 && edge_kind == EDGE_OPEN && !grow) begin
+        edge_hits++;
+        edge_pending = 1'b1;
+        edge_det_idx = u_acq.u_ctrl.best_idx_b2;
+        if (u_acq.u_ctrl.look_valid_r && u_acq.u_ctrl.look_m_r > u_acq.u_ctrl.best_b2.m) begin
+          edge_idx = u_acq.u_ctrl.look_idx_r;
+          edge_m   = u_acq.u_ctrl.look_m_r;
+        end else begin
+          edge_idx = u_acq.u_ctrl.best_idx_b2;
+          edge_m   = u_acq.u_ctrl.best_b2.m;
+        end
+        $display("%0d: sample %0d (metric %0d) detected at the failed confirmation of %0d (metric %0d), opening at %0d (metric %0d)",
+                 cycle, u_acq.u_ctrl.best_idx_b2, u_acq.u_ctrl.best_b2.m,
+                 u_acq.u_ctrl.cand_idx_r, u_acq.u_ctrl.cand_m_r, edge_idx, edge_m);
       end
     end
   end
@@ -1670,6 +1701,8 @@ module tb_mub_acq;
       // peak is placed at the edge clock, found with the weak pair alone.
       // Its offset is then swept sample by sample around that clock, because
       // the strong preamble's energy and the noise can move the edge clock.
+      // With +edge=open the preamble is at -7.4 dB per sample, so that its a
+      // peak stays under four times the weak candidate.
       "grow_edge": begin
         string  edge_name;
         longint start;
@@ -1677,11 +1710,19 @@ module tb_mub_acq;
         int     weak_frame;
         int     strong_frame;
         int     hits;
+        int     peak_hits;
         int     waited;
+        real    amp;
         max_cycles  = 400000;
         noise_sigma = 1.0;
+        peak_hits   = 0;
         if (!$value$plusargs("edge=%s", edge_name)) edge_name = "close";
-        edge_kind = (edge_name == "failed") ? EDGE_FAILED : EDGE_CLOSE;
+        case (edge_name)
+          "failed": edge_kind = EDGE_FAILED;
+          "open":   edge_kind = EDGE_OPEN;
+          default:  edge_kind = EDGE_CLOSE;
+        endcase
+        amp = (edge_kind == EDGE_OPEN) ? EDGE_MID_AMP : EDGE_STRONG_AMP;
         wait_clocks(1200);
 
         // Edge clock of the weak pair alone
@@ -1716,8 +1757,8 @@ module tb_mub_acq;
           add_frame(start, 0.0, 0.0, EDGE_WEAK_AMP, 1, -1);
           frames[weak_frame].chips = new[2 * GOLAY_LEN] (frames[weak_frame].chips);
           strong_frame = num_frames;
-          add_frame(start + edge_offset - 2 * (GOLAY_LEN - 1) + shift, EDGE_DELAY, 0.0,
-                    EDGE_STRONG_AMP, 16, -1);
+          add_frame(start + edge_offset - 2 * (GOLAY_LEN - 1) + shift, EDGE_DELAY, 0.0, amp, 16,
+                    -1);
           frame_under_test = strong_frame;
           hits = edge_hits;
           waited = 0;
@@ -1725,7 +1766,16 @@ module tb_mub_acq;
             @(posedge clk);
             waited++;
           end
-          if (edge_hits > hits) begin
+          if (edge_hits > hits && edge_kind == EDGE_OPEN) begin
+            $display("shift %0d: sample %0d at the failed confirmation, a peak at %0.1f, first tracked pair k=%0d",
+                     shift, edge_det_idx, expected_peak(strong_frame, 0), first_pair_k);
+            if (fabs(real'(edge_det_idx) - expected_peak(strong_frame, 0) - 0.5) <= 1.0) begin
+              peak_hits++;
+            end
+            check(first_pair_k == 2, $sformatf(
+                  "shift %0d: expected the first tracked pair at k=2 (detected on pair 0), seen k=%0d",
+                  shift, first_pair_k));
+          end else if (edge_hits > hits) begin
             $display("shift %0d: strong a peak at %0.1f, first tracked pair k=%0d", shift,
                      expected_peak(strong_frame, 0), first_pair_k);
             check(fabs(real'(edge_idx) - expected_peak(strong_frame, 0) - 0.5) <= 1.0, $sformatf(
@@ -1740,9 +1790,15 @@ module tb_mub_acq;
           frames[strong_frame].active = 1'b0;
           frame_under_test = -1;
         end
-        $display("grow_edge %s: %0d of %0d offsets put the strong a peak in the edge clock", edge_name,
-                 edge_hits, 2 * EDGE_SPAN + 1);
-        check(edge_hits >= 1, "no offset put a sample over four times the candidate in the edge clock");
+        if (edge_kind == EDGE_OPEN) begin
+          $display("grow_edge open: %0d of %0d offsets left a detected sample in the edge clock, %0d on the a peak",
+                   edge_hits, 2 * EDGE_SPAN + 1, peak_hits);
+          check(peak_hits >= 1, "no offset put the a peak in the clock of the failed confirmation");
+        end else begin
+          $display("grow_edge %s: %0d of %0d offsets put the strong a peak in the edge clock",
+                   edge_name, edge_hits, 2 * EDGE_SPAN + 1);
+          check(edge_hits >= 1, "no offset put a sample over four times the candidate in the edge clock");
+        end
       end
 
       default: fail($sformatf("unknown test %s", test_name));
