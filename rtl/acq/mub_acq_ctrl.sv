@@ -352,6 +352,7 @@ module mub_acq_ctrl
   logic         [    WIN_W+1:0] cand_m_x4;
   logic                         cand_grow;
   logic                         abandon;
+  logic                         window_open;
   logic                         cfg_latch_r;
   logic                         frame_end;
   logic                         rel_reached;
@@ -499,6 +500,14 @@ module mub_acq_ctrl
   // confirmation is not armed, to the clock of a failed confirmation.
   assign abandon = (state_r == ST_CONFIRM) && cand_grow && !(i_trk_done && i_trk_found);
 
+  // The search resumes in the clock of a failed confirmation itself, so a
+  // detected sample there opens the window as in ST_SEARCH. Otherwise a lone
+  // crossing in that clock, such as a preamble's first a peak, would be kept
+  // only by the look-back and lost without a second crossing.
+  assign window_open = i_rx_cmd.arm && any_det_b2
+                     && ((state_r == ST_SEARCH)
+                         || (state_r == ST_CONFIRM && i_trk_done && !i_trk_found && !cand_grow));
+
   // An acquisition decided in the clock of rx_cmd.restart wins. The frame
   // takes its settings in the next clock, with tl.frame_start, so it runs
   // on the bank that the restart was for.
@@ -608,26 +617,9 @@ module mub_acq_ctrl
             end
           end
 
-          // A larger sample of the last LOOK_CLOCKS opens the window at its
-          // own clock instead of the first crossing
           ST_SEARCH: begin
             if (!i_rx_cmd.arm) begin
               state_r <= ST_IDLE;
-            end else if (any_det_b2) begin
-              if (look_wins) begin
-                cand_m_r    <= look_m_r;
-                cand_high_r <= look_high_r;
-                cand_vals_r <= look_vals_r;
-                cand_idx_r  <= look_idx_r;
-                cand_cnt_r  <= look_left_r;
-              end else begin
-                cand_m_r    <= best_b2.m;
-                cand_high_r <= best_b2.high;
-                cand_vals_r <= best_b2.v;
-                cand_idx_r  <= best_idx_b2;
-                cand_cnt_r  <= CAND_W'(CAND_CLOCKS);
-              end
-              state_r <= ST_CAND;
             end
           end
 
@@ -818,6 +810,26 @@ module mub_acq_ctrl
           default: state_r <= ST_IDLE;
 
         endcase
+
+        // Window opening, after the case so that it also takes the clock of
+        // a failed confirmation. A larger sample of the last LOOK_CLOCKS
+        // opens the window at its own clock instead of the first crossing.
+        if (window_open) begin
+          if (look_wins) begin
+            cand_m_r    <= look_m_r;
+            cand_high_r <= look_high_r;
+            cand_vals_r <= look_vals_r;
+            cand_idx_r  <= look_idx_r;
+            cand_cnt_r  <= look_left_r;
+          end else begin
+            cand_m_r    <= best_b2.m;
+            cand_high_r <= best_b2.high;
+            cand_vals_r <= best_b2.v;
+            cand_idx_r  <= best_idx_b2;
+            cand_cnt_r  <= CAND_W'(CAND_CLOCKS);
+          end
+          state_r <= ST_CAND;
+        end
       end
 
       tl_r.freq  <= i_fq_freq;
