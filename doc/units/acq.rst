@@ -97,7 +97,9 @@ weak candidate that a sidelobe of the next pair would confirm. The
 detection is confirmed when a sample within two of P_det + 2,048 is
 detected as well, and the largest such sample is the acquired peak. A
 confirmation takes precedence over such a sample in its own clock. Without
-a confirmation the search resumes at once.
+a confirmation the search resumes in the clock in which the confirmation
+fails, and a detected sample in that clock opens a window as a first
+crossing does, with the look-back.
 
 The look-back opens only when the correlator, the 1,024-sample delay and
 the metric pipeline hold samples of the running front end, and the search
@@ -508,6 +510,12 @@ acq_grow_close             a single pair at -9 dB per sample opens the window, a
                            At least one offset must do so
 acq_grow_failed            as acq_grow_close, with the sweep around the clock in
                            which the single pair's confirmation fails
+acq_open_failed            as acq_grow_failed with the preamble at -7.4 dB per
+                           sample, under four times the candidate. A detected
+                           sample in the clock of the failed confirmation is the
+                           candidate in the next clock, or the look-back's larger
+                           sample is, and the first tracked pair is k = 2. At
+                           least one offset must put the a peak in that clock
 acq_weak_sfd_pair          the recorded front-end output of a frame at -15 dB per
                            sample with one weak SFD pair (below). The frame checks
                            against the float receiver's references except the
