@@ -965,6 +965,7 @@ module tb_top #(
   `include "tb_top_rx.svh"
   `include "tb_top_sts.svh"
   `include "tb_top_aoa.svh"
+  `include "tb_top_fp.svh"
 
   // ===========================================================================
   // Main sequence
@@ -1040,6 +1041,7 @@ module tb_top #(
         "rx_drift":          test_rx_drift();
         "rx_ts_clean":       test_rx_ts_clean();
         "rx_weak_first":     test_rx_weak_first();
+        "rx_ts_low_level":   test_rx_ts_low_level();
         default:             fail($sformatf("unknown test '%s'", test_name));
       endcase
     end
