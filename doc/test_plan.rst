@@ -518,6 +518,23 @@ top_rx_weak_first            A to B over two paths, the first 24 or 28 dB    Req
                              (first-path unit description, section 4), with
                              room for the first path's own noise of at most
                              about 1.4/64 sample RMS
+top_rx_deep_first            As top_rx_weak_first, with the first path 34    Requirement 3, RX timestamp of   rx_weak_first_frame
+                             or 36 dB under the strongest: every frame       the first path, noise-scaled
+                             delivered whole, its RX timestamp within 8/64   first-path threshold
+                             sample of the first path's SFD reference,
+                             FP_OFFSET and RX_TS as there. A first path 38
+                             dB under is not tested, because at 20 dB per
+                             sample its pairs do not stand over the
+                             noise-scaled threshold in every frame
+top_rx_ts_low_level          A to B on one noise-free path with B's AGC off  Requirement 3, RX timestamp of   rx_ts_low_level_frame
+                             at unity gain and the level set by the          the first path, at the levels
+                             channel, the first frame at 5.4 ADC steps,      of a manual gain
+                             0.884 sample past B's ADC grid and 0.587 rad,
+                             the others at 4 to 8 steps with a random delay
+                             and phase: every frame delivered whole, its RX
+                             timestamp within half a sample of the path's
+                             SFD reference, FP_OFFSET at most 1.5 samples,
+                             and RX_TS_LO and RX_TS_HI as in the trailer
 top_rx_drift                 A to B on one path at -15 dB per sample with    Rake unit description,           rx_drift_flagged
                              the devices 40 ppm apart and carrier ratio      section 6, slips of every
                              8.0, rate code 3 and 4-octet payloads, 16       finger
