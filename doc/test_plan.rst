@@ -528,10 +528,10 @@ top_rx_deep_first            As top_rx_weak_first, with the first path 34    Req
                              noise-scaled threshold in every frame
 top_rx_ts_low_level          A to B on one noise-free path with B's AGC off  Requirement 3, RX timestamp of   rx_ts_low_level_frame
                              at unity gain and the level set by the          the first path, at the levels
-                             channel, the first frame at 5.4 ADC steps,      of a manual gain
-                             0.884 sample past B's ADC grid and 0.587 rad,
-                             the others at 4 to 8 steps with a random delay
-                             and phase: every frame delivered whole, its RX
+                             channel, six frames at 5.4 ADC steps, 0.884     of a manual gain
+                             sample past B's ADC grid and 0.587 rad, and ten
+                             at 4 to 8 steps with a random delay and
+                             phase: every frame delivered whole, its RX
                              timestamp within half a sample of the path's
                              SFD reference, FP_OFFSET at most 1.5 samples,
                              and RX_TS_LO and RX_TS_HI as in the trailer
