@@ -589,9 +589,11 @@ specification, section 2.2). The search restarts in the clock of
 rx_cmd.abort or rx_cmd.restart and in the clock before acq_evt.released
 or acq_evt.sfd_timeout. The confirmation comes later when listening
 begins or the search restarts later, when a peak of a pair stays under
-the detection threshold, and when the next
-pair misses the confirmation, which moves it two pairs later. The last two
-are to be expected near -15 dB per sample. A frame confirmed on pair
+the detection threshold, when the pair 0 a peak comes while the
+confirmation of an earlier noise crossing is pending and is not over four
+times that crossing's metric, and when the next pair misses the
+confirmation, which moves it two pairs later. The last three are to be
+expected near -15 dB per sample. A frame confirmed on pair
 N_rep - N_cir - 4 to N_rep - 5 has its estimate stopped by the first SFD
 pair and carries SHORT_EST. With the smallest N_rep allowed, N_cir + 8,
 that range starts at pair 4. A receive frame whose SFD has not completed within
