@@ -749,8 +749,8 @@ the first sample (N of 755 and 5,106 on seed 1, and 755, 1,011 and 5,107
 on seed 3), and were still delivered whole. Every other frame gave RX_ACQ
 exactly 1,408 clocks after its first sample, which the test takes as the
 expected clock. After the mend of the search at the window close (commit
-3dca3c8) the same sweep gave 1,408 clocks and pair 1 for all 2,240
-frames, each delivered whole. The sweep is not in the repository, and the
+3dca3c8), and again with the RTL of commit 9907084, the same sweep gave
+1,408 clocks and pair 1 for all 2,240 frames, each delivered whole. The sweep is not in the repository, and the
 test repeats the late offsets with their neighbours.
 
 The following test is marked as a known issue.
