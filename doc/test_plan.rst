@@ -543,6 +543,14 @@ top_rx_drift                 A to B on one path at -15 dB per sample with    Rak
                              most per frame, RX_COUNTS, and no rake
                              assertion failing on the close slips that the
                              noisy tracked rate gives
+top_rx_acq_confirm           A to B on one path at 0.3 ADC step of noise     Interface specification 5.5,     rx_acq_confirm_pair_1
+                             per rail, in single mode with GAIN_MANUAL 32    confirmation on pair 1
+                             at unity gain. B is reset before each frame
+                             and given RX_START in clock 300, and the
+                             frame's first sample reaches its ADC in a
+                             listed clock N after reset, 0.81 sample past
+                             the grid: RX_ACQ in clock N + 1,408 on pair 1,
+                             and every frame delivered whole (section 4)
 ===========================  ==============================================  ===============================  ===========================
 
 The loopback tests run at 10 dB per-sample SNR unless stated otherwise.
@@ -730,6 +738,20 @@ and through CIR_RE, and that its bins exceeded the sidelobe bound by 8 to
 and b cross terms do not cancel, and the design review (finding 3) allows
 only whole groups. Since commit ac33ddc such an estimate is empty, and the
 test passes.
+
+top_rx_acq_confirm places each frame at a fixed offset after B's reset,
+and the channel's noise is seeded again in the last clock of that reset,
+so a seed and an offset always give the same samples at B. Its offsets
+were found by running the test on every N from 720 to 1,039 and from
+5,000 to 5,239 with seeds 1 to 4 (2,240 frames). At commit 3663bf9 five
+of those frames were confirmed on pair 2, with RX_ACQ 2,091 clocks after
+the first sample (N of 755 and 5,106 on seed 1, and 755, 1,011 and 5,107
+on seed 3), and were still delivered whole. Every other frame gave RX_ACQ
+exactly 1,408 clocks after its first sample, which the test takes as the
+expected clock. After the mend of the search at the window close (commit
+3dca3c8), and again with the RTL of commit 9907084, the same sweep gave
+1,408 clocks and pair 1 for all 2,240 frames, each delivered whole. The sweep is not in the repository, and the
+test repeats the late offsets with their neighbours.
 
 The following test is marked as a known issue.
 
