@@ -137,6 +137,7 @@ peak_bin        bin of the largest magnitude, the lowest such bin on a tie
 peak_mag        magnitude of peak_bin
 after_mag       magnitude of bin (peak_bin + 1) mod 1024
 noise           floor(sum of the magnitudes of bins 0 to 127 / 128)
+spread          floor(sum of |mag(b) - mag(b - 1)| for b = 1 to 127 / 128)
 anchor          tl.peak_idx of the first estimate pair
 step_sum        S of the last folded group
 step_acc        sum of S over the folded groups
@@ -144,6 +145,12 @@ pairs           pairs of the folded groups, 0 for an empty estimate
 short_est       the estimate was stopped by a negative pair or an SFD
 empty           the main bank holds no group
 ==============  ==============================================================
+
+The spread is the mean step between adjacent noise bins. A constant
+in every bin, such as the one that the integer DC estimate of the front
+end leaves in a noise-free estimate, gives a spread of 0, while noise at
+the ADC raises it. mub_fp uses it to tell a noise-free estimate from a
+noisy one (first-path unit description, section 2.1).
 
 The window stream (win) then carries 43 beats of three magnitudes, the
 bins (peak_bin - 128 + i) mod 1024 for slot i = 3 beat + lane. Slot 128
@@ -292,6 +299,9 @@ cir_settings          N_cir settings 100, 1 and 7, a weak estimate whose weights
 cir_readout           reads refused after reset, inside a frame and in the
                       clock after tl.frame_start, and a new frame that starts
                       0 to 3 clocks after a read of the old estimate
+cir_spread            Golay correlations without noise with plateaus at bins
+                      0 and 1, 3 and 4 (across two reads) and 126 and 127,
+                      then random correlations, spread non-zero in both
 ====================  =========================================================
 
 All of them passed in the simulator. The testbench also builds and runs in

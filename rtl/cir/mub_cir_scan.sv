@@ -340,6 +340,50 @@ module mub_cir_scan
   end
 
   // ===========================================================================
+  // Spread of the noise bins
+  // ===========================================================================
+  // A beat carries bins 4a to 4a + 3, so bank 0 is paired with bank 3 of the
+  // beat before, taken from prev_mag_r. Bin 0 has no pair.
+  logic [  BANKS-1:0][MAG_W-1:0] step_r;
+  logic                          spread_v1_r;
+  logic [    MAG_W:0]            spread_pair_r [2];
+  logic                          spread_v2_r;
+  logic [  MAG_W+1:0]            spread_quad_r;
+  logic                          spread_v3_r;
+  logic [NOISE_W-1:0]            spread_acc_r;
+
+  function automatic logic [MAG_W-1:0] distance(input logic [MAG_W-1:0] left,
+                                                input logic [MAG_W-1:0] right);
+    return (left >= right) ? left - right : right - left;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    step_r[0] <= (mag_tag.addr == '0) ? '0 : distance(mag[0], prev_mag_r[BANKS-1]);
+    for (int bank = 1; bank < BANKS; bank++) begin
+      step_r[bank] <= distance(mag[bank], mag[bank-1]);
+    end
+    spread_pair_r[0] <= (MAG_W + 1)'(step_r[0]) + (MAG_W + 1)'(step_r[1]);
+    spread_pair_r[1] <= (MAG_W + 1)'(step_r[2]) + (MAG_W + 1)'(step_r[3]);
+    spread_quad_r    <= (MAG_W + 2)'(spread_pair_r[0]) + (MAG_W + 2)'(spread_pair_r[1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      spread_v1_r  <= 1'b0;
+      spread_v2_r  <= 1'b0;
+      spread_v3_r  <= 1'b0;
+      spread_acc_r <= '0;
+    end else begin
+      spread_v1_r <= scan_out && (mag_tag.addr < 8'(NOISE_ADDR));
+      spread_v2_r <= spread_v1_r;
+      spread_v3_r <= spread_v2_r;
+      if (spread_v3_r) begin
+        spread_acc_r <= spread_acc_r + NOISE_W'(spread_quad_r);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Peak with the magnitude of the bin after it
   // ===========================================================================
 
@@ -451,6 +495,7 @@ module mub_cir_scan
         o_est.peak_mag  <= best_r.mag;
         o_est.after_mag <= best_r.after;
         o_est.noise     <= MAG_W'(noise_acc_r >> 7);
+        o_est.spread    <= MAG_W'(spread_acc_r >> 7);
         o_est.anchor    <= anchor_r;
         o_est.step_sum  <= step_sum_r;
         o_est.step_acc  <= step_acc_r;

@@ -294,6 +294,7 @@ package mub_pkg;
     logic [9:0]         peak_bin;
     logic [MAG_W-1:0]   peak_mag;
     logic [MAG_W-1:0]   noise;
+    logic [MAG_W-1:0]   spread;
     logic [MAG_W-1:0]   after_mag;
     logic [SIDX_W-1:0]  anchor;
     logic signed [7:0]  step_sum;

@@ -441,6 +441,7 @@ module tb_cir;
     int     peak_bin;
     int     peak_mag;
     longint noise_sum;
+    longint spread_sum;
     int     order     [   $];
     int     msb;
     int     shift;
@@ -448,6 +449,7 @@ module tb_cir;
     peak_bin  = 0;
     peak_mag  = -1;
     noise_sum = 0;
+    spread_sum = 0;
     for (int b = 0; b < 1024; b++) begin
       mags[b] = mag_of(exp_bin_re[b], exp_bin_im[b]);
       if (mags[b] > peak_mag) begin
@@ -455,6 +457,9 @@ module tb_cir;
         peak_bin = b;
       end
       if (b < 128) noise_sum += mags[b];
+      if (b >= 1 && b < 128) begin
+        spread_sum += (mags[b] >= mags[b-1]) ? mags[b] - mags[b-1] : mags[b-1] - mags[b];
+      end
     end
     exp_peak_bin = peak_bin;
 
@@ -475,6 +480,7 @@ module tb_cir;
     check_eq({name, " peak_mag"}, got_est.peak_mag, peak_mag);
     check_eq({name, " after_mag"}, got_est.after_mag, mags[(peak_bin+1)%1024]);
     check_eq({name, " noise"}, got_est.noise, noise_sum >> 7);
+    check_eq({name, " spread"}, got_est.spread, spread_sum >> 7);
 
     check_eq({name, " window beats"}, got_win_beats, 43);
     for (int slot = 0; slot < 129; slot++) begin
@@ -641,6 +647,34 @@ module tb_cir;
     end
     check_eq("single path peak", exp_bin_re[256], 8 * 1024 * 90);
     check_eq("single path peak bin", got_est.peak_bin, 256);
+  endtask
+
+  // Noise-free plateaus in the noise bins, at bins 0 and 1, across the beat
+  // of bins 3 and 4 and at bins 126 and 127, then random correlations
+  task automatic test_spread();
+    path_t paths[$];
+    paths.push_back('{delay: 0.0, amp_re: 60, amp_im: 30});
+    paths.push_back('{delay: -256.0, amp_re: 20, amp_im: -10});
+    paths.push_back('{delay: -253.0, amp_re: -15, amp_im: 25});
+    paths.push_back('{delay: -130.0, amp_re: 10, amp_im: 20});
+    setup_frame(14, 3, 8);
+    for (int k = 0; k < MAX_PAIRS; k++) alt[k] = (k % 2 == 0) ? -1 : 1;
+    make_golay(span_start + 2500, paths, 0);
+    make_timeline(real'(span_start + 2500 + 1022), 0.0);
+    run_frame("spread noise-free");
+    foreach (paths[p]) begin
+      if (p == 0) continue;
+      for (int step = 0; step < 2; step++) begin
+        check_eq($sformatf("spread plateau bin %0d set", 256 + int'(paths[p].delay) + step),
+                 exp_bin_re[256+int'(paths[p].delay)+step] != 0, 1);
+      end
+    end
+    $display("spread noise-free: noise %0d, spread %0d", got_est.noise, got_est.spread);
+    check_eq("spread noise-free non-zero", got_est.spread != 0, 1);
+
+    test_groups(8, 3000);
+    $display("spread noisy: noise %0d, spread %0d", got_est.noise, got_est.spread);
+    check_eq("spread noisy non-zero", got_est.spread != 0, 1);
   endtask
 
   // Random correlations, exact sums of whole groups
@@ -890,6 +924,7 @@ module tb_cir;
         test_early_sfd_golay(4, 3);
       end
       "settings": test_settings();
+      "spread": test_spread();
       "abort": begin
         test_abort(1'b0);
         test_abort(1'b1);
