@@ -300,8 +300,8 @@ cir_readout           reads refused after reset, inside a frame and in the
                       clock after tl.frame_start, and a new frame that starts
                       0 to 3 clocks after a read of the old estimate
 cir_spread            Golay correlations without noise with plateaus at bins
-                      0 and 1, 3 and 4 (across two reads) and 126 and 127,
-                      then random correlations, spread non-zero in both
+                      0 and 1, 4 and 5 (a step across two reads) and 126 and
+                      127, then random correlations, spread non-zero in both
 ====================  =========================================================
 
 All of them passed in the simulator. The testbench also builds and runs in

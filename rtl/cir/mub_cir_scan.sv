@@ -568,4 +568,9 @@ module mub_cir_scan
   est_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_est.valid |=> !o_est.valid);
 
+  // Each step is at most the sum of its two magnitudes
+  spread_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+    o_est.valid |-> ({1'b0, o_est.spread} <= {o_est.noise, 1'b1}));
+
 endmodule

@@ -649,13 +649,14 @@ module tb_cir;
     check_eq("single path peak bin", got_est.peak_bin, 256);
   endtask
 
-  // Noise-free plateaus in the noise bins, at bins 0 and 1, across the beat
-  // of bins 3 and 4 and at bins 126 and 127, then random correlations
+  // Noise-free plateaus in the noise bins, at bins 0 and 1, at bins 4 and 5,
+  // whose rising step spans two reads, and at bins 126 and 127, then random
+  // correlations
   task automatic test_spread();
     path_t paths[$];
     paths.push_back('{delay: 0.0, amp_re: 60, amp_im: 30});
     paths.push_back('{delay: -256.0, amp_re: 20, amp_im: -10});
-    paths.push_back('{delay: -253.0, amp_re: -15, amp_im: 25});
+    paths.push_back('{delay: -252.0, amp_re: -15, amp_im: 25});
     paths.push_back('{delay: -130.0, amp_re: 10, amp_im: 20});
     setup_frame(14, 3, 8);
     for (int k = 0; k < MAX_PAIRS; k++) alt[k] = (k % 2 == 0) ? -1 : 1;

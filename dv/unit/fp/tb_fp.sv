@@ -209,6 +209,7 @@ module tb_fp;
     est.pairs     = 7'(f.pairs);
     est.empty     = empty;
     est.noise     = MAG_W'(noise_floor());
+    est.spread    = MAG_W'((case_spread >= 0) ? case_spread : spread_of_bins());
     @(negedge clk);
     est.valid = 1'b0;
     repeat (3) @(negedge clk);
@@ -239,6 +240,18 @@ module tb_fp;
     longint sum;
     sum = 0;
     for (int b = 0; b < 128; b++) sum += mags[b];
+    return sum >> 7;
+  endfunction
+
+  // Spread of the estimate summary, or the one of a case file when set
+  longint case_spread = -1;
+
+  function automatic longint spread_of_bins();
+    longint sum;
+    sum = 0;
+    for (int b = 1; b < 128; b++) begin
+      sum += (mags[b] >= mags[b-1]) ? mags[b] - mags[b-1] : mags[b-1] - mags[b];
+    end
     return sum >> 7;
   endfunction
 
@@ -547,24 +560,27 @@ module tb_fp;
       int  peak_bin;
       real tau;
       if (line.len() < 2 || line[0] == "#") continue;
-      if (split_line(line, value) != FP_WIN_BINS + 5) begin
+      if (split_line(line, value) != FP_WIN_BINS + 6) begin
         fail($sformatf("unparsed line: %s", line));
         continue;
       end
-      tau      = real'(value[0]) / 1.0e6;
-      peak_bin = int'(value[1]);
+      tau         = real'(value[0]) / 1.0e6;
+      peak_bin    = int'(value[1]);
+      case_spread = value[3];
       for (int b = 0; b < 1024; b++) mags[b] = value[2];
       for (int slot = 0; slot < FP_WIN_BINS + 2; slot++) begin
-        mags[peak_bin-FP_WIN_BINS+slot] = value[3+slot];
+        mags[peak_bin-FP_WIN_BINS+slot] = value[4+slot];
       end
       check_eq($sformatf("%s %0d peak", label, frames), find_peak(), peak_bin);
       check_eq($sformatf("%s %0d noise", label, frames), noise_floor(), value[2]);
       time_case($sformatf("%s %0d", label, frames), tau, tol, 1'b1, frames % 2, frames % 3 == 0);
-      $display("%s %0d: path at %0.3f, noise %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
-               label, frames, tau, value[2], got.fp_offset, 64.0 * (peak_bin - tau), last_error);
+      $display("%s %0d: path at %0.3f, noise %0d, spread %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
+               label, frames, tau, value[2], value[3], got.fp_offset, 64.0 * (peak_bin - tau),
+               last_error);
       frames++;
     end
     $fclose(fd);
+    case_spread = -1;
     check_eq({label, " frames"}, frames > 0, 1);
   endtask
 
