@@ -27,8 +27,14 @@ module mub_fp
   localparam int THR_W = MAG_W + 4;
   localparam int PAIR_THR_W = THR_W + 2;
 
-  // Threshold floor, the peak magnitude over 2^PEAK_THR_SHIFT
-  localparam int PEAK_THR_SHIFT = 6;
+  // Threshold floor per estimate pair, held only while
+  // spread^2 <= GATE_K * pairs, and raised for a peak under FLOOR_SPLIT * pairs
+  localparam int GATE_K = 3584;
+  localparam int FLOOR_SPLIT = 40960;
+  localparam int FLOOR_LOW = 1152;
+  localparam int FLOOR_HIGH = 512;
+  localparam int GATE_SPREAD_W = ($clog2(GATE_K * NCIR_MAX + 1) + 1) / 2 + 1;
+  localparam int GATE_W = 2 * GATE_SPREAD_W;
 
   localparam int SPAN_W = 24;
   localparam int PROD_W = DRIFT_W + SPAN_W;
@@ -128,7 +134,10 @@ module mub_fp
   // ===========================================================================
   logic                             s1_valid_r;
   logic [     THR_W-1:0]            thr_r;
-  logic [     THR_W-1:0]            peak_thr_r;
+  logic [GATE_SPREAD_W-1:0]         spread_sat;
+  logic                             gate_open_r;
+  logic                             floor_low_r;
+  logic [     THR_W-1:0]            floor_r;
   logic [     THR_W-1:0]            thr_used;
   logic [PAIR_THR_W-1:0]            pair_thr_r;
   logic [   INDEX_W-1:0]            win_low_r;
@@ -146,11 +155,29 @@ module mub_fp
     end
   end
 
-  // Without noise at the ADC the noise term can fall under the quantization
-  // sidelobes of the path, so the threshold is held at the floor from the
-  // peak or above. The floor sits just over those sidelobes, since a higher
-  // floor passes over first paths that stand far above the noise.
-  assign thr_used = (peak_thr_r > thr_r) ? peak_thr_r : thr_r;
+  // Without noise at the ADC the noise term can fall under the rounding
+  // sidelobes of the path, so the floor holds the threshold over them. Noise
+  // that raises the spread over the gate limit breaks the sidelobes up, and
+  // the floor is then dropped so that it cannot hide a weak first path.
+  // The gate and floor take two clocks from est_r, which holds from est.valid,
+  // well ahead of the last window beat.
+  assign spread_sat = (est_r.spread > MAG_W'((1 << GATE_SPREAD_W) - 1)) ? '1 :
+                      GATE_SPREAD_W'(est_r.spread);
+
+  always_ff @(posedge i_clk) begin
+    gate_open_r <= GATE_W'(spread_sat) * GATE_W'(spread_sat) >
+                   GATE_W'(GATE_K) * GATE_W'(est_r.pairs);
+    floor_low_r <= THR_W'(est_r.peak_mag) < THR_W'(FLOOR_SPLIT) * THR_W'(est_r.pairs);
+    if (gate_open_r) begin
+      floor_r <= '0;
+    end else if (floor_low_r) begin
+      floor_r <= THR_W'(FLOOR_LOW) * THR_W'(est_r.pairs);
+    end else begin
+      floor_r <= THR_W'(FLOOR_HIGH) * THR_W'(est_r.pairs);
+    end
+  end
+
+  assign thr_used = (floor_r > thr_r) ? floor_r : thr_r;
 
   // A pair of bins is compared in sum against 9/4 of the threshold. The sum
   // keeps a path whose energy is split over both bins, and the extra quarter
@@ -158,7 +185,6 @@ module mub_fp
   // threshold, at every factor from 2.
   always_ff @(posedge i_clk) begin
     thr_r      <= THR_W'((MAG_W + 8)'(i_live.fp_factor) * (MAG_W + 8)'(est_r.noise) >> 4);
-    peak_thr_r <= THR_W'(est_r.peak_mag >> PEAK_THR_SHIFT);
     pair_thr_r <= {thr_used, 1'b0} + PAIR_THR_W'(thr_used >> 2);
     win_low_r  <= INDEX_W'(FP_WIN_BINS) - INDEX_W'(i_live.fp_window);
   end
