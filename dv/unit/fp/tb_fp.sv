@@ -10,8 +10,15 @@ module tb_fp;
   localparam int WATCHDOG = 200_000;
   localparam int SURVEY_CLOCKS = 400;
   localparam real QUANT_TOL = 8.0;
-  localparam int PEAK_THR_SHIFT = 6;
+  localparam int GATE_K = 3584;
+  localparam int FLOOR_SPLIT = 40960;
+  localparam int FLOOR_LOW = 1152;
+  localparam int FLOOR_HIGH = 512;
+  localparam int PAIRS = 8;
   localparam real WEAK_TOL = 8.0;
+  localparam real DEEP_TOL = 16.0;
+  localparam real LOW_TOL = 16.0;
+  localparam real AHEAD = 9.984;
   localparam real PI = 3.14159265358979;
 
   // The timestamp refers to the start of the held DAC sample, half a sample
@@ -290,7 +297,7 @@ module tb_fp;
     real    ts_true;
     peak_bin    = find_peak();
     f.anchor    = 64'd17179860000 + $urandom_range(5000);
-    f.pairs     = 8;
+    f.pairs     = PAIRS;
     f.step_acc  = 0;
     f.step_sum  = 0;
     f.drift     = 0;
@@ -351,11 +358,21 @@ module tb_fp;
     end
   endtask
 
+  // Floor of the unit description, section 2.1, shut by the gate when the
+  // spread shows noise
+  function automatic longint floor_term(input int peak_bin);
+    longint spread_value;
+    spread_value = (case_spread >= 0) ? case_spread : spread_of_bins();
+    if (spread_value * spread_value > GATE_K * PAIRS) return 0;
+    if (mags[peak_bin] < FLOOR_SPLIT * PAIRS) return FLOOR_LOW * PAIRS;
+    return FLOOR_HIGH * PAIRS;
+  endfunction
+
   // Threshold of the unit description, section 2, in whole magnitudes
   function automatic longint pair_threshold(input int peak_bin);
     longint thr;
     thr = (longint'(live.fp_factor) * noise_floor()) >> 4;
-    if ((mags[peak_bin] >> PEAK_THR_SHIFT) > thr) thr = mags[peak_bin] >> PEAK_THR_SHIFT;
+    if (floor_term(peak_bin) > thr) thr = floor_term(peak_bin);
     return 2 * thr + (thr >> 2);
   endfunction
 
@@ -539,8 +556,14 @@ module tb_fp;
     return value.size();
   endfunction
 
-  // Frames of a case file, each checked on the path at tau within tol
-  task automatic time_case_file(input string label, input real tol);
+  // Frames of a case file, each checked on the path at tau within tol. With
+  // a lead, tau is a first path that far ahead of the strongest, which is
+  // expected instead when the rule passes none of the first path's pairs.
+  // With gate_open set, every frame must drop the floor.
+  int found_first;
+
+  task automatic time_case_file(input string label, input real tol, input real lead = 0.0,
+                                input bit gate_open = 1'b0);
     string  path;
     string  line;
     int     fd;
@@ -555,10 +578,12 @@ module tb_fp;
       fail({"cannot open ", path});
       return;
     end
-    frames = 0;
+    frames      = 0;
+    found_first = 0;
     while ($fgets(line, fd)) begin
       int  peak_bin;
       real tau;
+      real want_tau;
       if (line.len() < 2 || line[0] == "#") continue;
       if (split_line(line, value) != FP_WIN_BINS + 6) begin
         fail($sformatf("unparsed line: %s", line));
@@ -573,10 +598,15 @@ module tb_fp;
       end
       check_eq($sformatf("%s %0d peak", label, frames), find_peak(), peak_bin);
       check_eq($sformatf("%s %0d noise", label, frames), noise_floor(), value[2]);
-      time_case($sformatf("%s %0d", label, frames), tau, tol, 1'b1, frames % 2, frames % 3 == 0);
-      $display("%s %0d: path at %0.3f, noise %0d, spread %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
-               label, frames, tau, value[2], value[3], got.fp_offset, 64.0 * (peak_bin - tau),
-               last_error);
+      if (gate_open) check_eq($sformatf("%s %0d floor", label, frames), floor_term(peak_bin), 0);
+      want_tau = tau;
+      if (lead > 0.0 && first_pair_bin(peak_bin) >= tau + 3.0) want_tau = tau + lead;
+      if (want_tau == tau) found_first++;
+      time_case($sformatf("%s %0d", label, frames), want_tau, tol, 1'b1, frames % 2,
+                frames % 3 == 0);
+      $display("%s %0d: path at %0.3f, noise %0d, spread %0d, floor %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
+               label, frames, want_tau, value[2], value[3], floor_term(peak_bin), got.fp_offset,
+               64.0 * (peak_bin - want_tau), last_error);
       frames++;
     end
     $fclose(fd);
@@ -588,14 +618,29 @@ module tb_fp;
     time_case_file("quantized", QUANT_TOL);
   endtask
 
-  // Two paths with noise, written by the weak command of the same script,
-  // timed with the register defaults
-  task automatic test_weak_first();
+  // Case file timed with the register defaults of FP_CTRL
+  task automatic time_case_file_reset(input string label, input real tol);
     live.fp_factor = 8'h40;
     live.fp_window = 7'd64;
-    time_case_file("weak first", WEAK_TOL);
+    time_case_file(label, tol);
     live.fp_factor = 8'h60;
     live.fp_window = 7'd32;
+  endtask
+
+  // Two paths with noise, written by the weak command of the same script
+  task automatic test_weak_first();
+    time_case_file_reset("weak first", WEAK_TOL);
+  endtask
+
+  // Deeper first paths of the same command. Noise at the ADC must open the
+  // gate in every frame, so that the noise term alone decides.
+  task automatic test_deep_first();
+    live.fp_factor = 8'h40;
+    live.fp_window = 7'd64;
+    time_case_file("deep first", DEEP_TOL, AHEAD, 1'b1);
+    live.fp_factor = 8'h60;
+    live.fp_window = 7'd32;
+    check_eq("deep first frames on the first path, at least half", found_first >= 24, 1);
   endtask
 
   // ===========================================================================
@@ -711,6 +756,8 @@ module tb_fp;
       "formula":    test_formula();
       "quantized":  test_quantized();
       "weak_first": test_weak_first();
+      "deep_first": test_deep_first();
+      "low_level":  time_case_file_reset("low level", LOW_TOL);
       "survey": begin
         int frames;
         int snr_tenths;
