@@ -540,4 +540,9 @@ module mub_fp
   local_found_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) max_valid && found_d_r[1] |-> max_found);
 
+  // The gate and floor need est_r two clocks ahead of the pair threshold
+  floor_settled_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || abort)
+    search_start |-> $past(have_est_r, 2) && (est_r == $past(est_r, 1)) && (est_r == $past(est_r, 2)));
+
 endmodule
