@@ -643,6 +643,63 @@ module tb_fp;
     check_eq("deep first frames on the first path, at least half", found_first >= 24, 1);
   endtask
 
+  // Gate and floor at their limits, on bins without noise. A small pair at
+  // bin 200 passes only an open gate, a larger one at bin 220 passes only
+  // the floor of a peak at FLOOR_SPLIT * pairs or over, and otherwise the
+  // search stops at the peak. The spread is driven directly. N_cir 14 and 56
+  // make GATE_K * pairs a square, so the last closed spread meets it exactly.
+  task automatic test_gate();
+    int     pair_list   [6] = '{2, 8, 14, 30, 56, 64};
+    longint spread_list [$];
+    live.fp_window = 7'd64;
+    for (int index = 0; index < 6; index++) begin
+      int     pairs;
+      longint root;
+      pairs = pair_list[index];
+      root  = 0;
+      while ((root + 1) * (root + 1) <= GATE_K * pairs) root++;
+      spread_list = '{0, root, root + 1, 1023, 1024, 64'd1 << 24};
+      foreach (spread_list[which]) begin
+        for (int high = 0; high < 2; high++) begin
+          frame_t f;
+          longint peak;
+          int     want_bin;
+          bit     open_gate;
+          real    found;
+          peak = longint'(FLOOR_SPLIT) * pairs - 1 + high;
+          for (int b = 0; b < 1024; b++) mags[b] = 0;
+          mags[200] = 100 * pairs;
+          mags[201] = 100 * pairs;
+          mags[220] = 900 * pairs;
+          mags[221] = 900 * pairs;
+          mags[255] = peak / 2;
+          mags[256] = peak;
+          mags[257] = peak / 2;
+          open_gate   = spread_list[which] * spread_list[which] > GATE_K * pairs;
+          want_bin    = open_gate ? 200 : (high ? 220 : 256);
+          case_spread = spread_list[which];
+          f.anchor    = 64'd17179860000;
+          f.pairs     = pairs;
+          f.step_acc  = 0;
+          f.step_sum  = 0;
+          f.drift     = 0;
+          f.ant_delay = 0;
+          f.sfd_idx   = f.anchor + 2048 * 70 + 1026;
+          drive(f, 256, 1'b0, 1'b0, 1'b0);
+          found = 256.0 - real'(got.fp_offset) / 64.0;
+          $display("gate: pairs %0d, spread %0d, peak %0d, gate %s, want bin %0d, found %0.2f",
+                   pairs, spread_list[which], peak, open_gate ? "open" : "shut", want_bin, found);
+          check_eq($sformatf("gate pairs %0d spread %0d peak %0d invalid", pairs,
+                             spread_list[which], peak), got.invalid, 0);
+          check_near($sformatf("gate pairs %0d spread %0d peak %0d bin", pairs,
+                               spread_list[which], peak), found, real'(want_bin), 1.0);
+        end
+      end
+    end
+    case_spread = -1;
+    live.fp_window = 7'd32;
+  endtask
+
   // ===========================================================================
   // Survey of the first-path rule
   // ===========================================================================
@@ -757,6 +814,7 @@ module tb_fp;
       "quantized":  test_quantized();
       "weak_first": test_weak_first();
       "deep_first": test_deep_first();
+      "gate":       test_gate();
       "low_level":  time_case_file_reset("low level", LOW_TOL);
       "survey": begin
         int frames;
