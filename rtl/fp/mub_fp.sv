@@ -27,12 +27,9 @@ module mub_fp
   localparam int THR_W = MAG_W + 4;
   localparam int PAIR_THR_W = THR_W + 2;
 
-  // Threshold floor per estimate pair, held only while
-  // spread^2 <= GATE_K * pairs, and raised for a peak under FLOOR_SPLIT * pairs
+  // Threshold floor per estimate pair, held only while spread^2 <= GATE_K * pairs
   localparam int GATE_K = 3584;
-  localparam int FLOOR_SPLIT = 40960;
-  localparam int FLOOR_LOW = 1152;
-  localparam int FLOOR_HIGH = 512;
+  localparam int FLOOR_STEP = 1152;
   localparam int GATE_SPREAD_W = ($clog2(GATE_K * NCIR_MAX + 1) + 1) / 2 + 1;
   localparam int GATE_W = 2 * GATE_SPREAD_W;
 
@@ -136,7 +133,6 @@ module mub_fp
   logic [     THR_W-1:0]            thr_r;
   logic [GATE_SPREAD_W-1:0]         spread_sat;
   logic                             gate_open_r;
-  logic                             floor_low_r;
   logic [     THR_W-1:0]            floor_r;
   logic [     THR_W-1:0]            thr_used;
   logic [PAIR_THR_W-1:0]            pair_thr_r;
@@ -167,14 +163,7 @@ module mub_fp
   always_ff @(posedge i_clk) begin
     gate_open_r <= GATE_W'(spread_sat) * GATE_W'(spread_sat) >
                    GATE_W'(GATE_K) * GATE_W'(est_r.pairs);
-    floor_low_r <= THR_W'(est_r.peak_mag) < THR_W'(FLOOR_SPLIT) * THR_W'(est_r.pairs);
-    if (gate_open_r) begin
-      floor_r <= '0;
-    end else if (floor_low_r) begin
-      floor_r <= THR_W'(FLOOR_LOW) * THR_W'(est_r.pairs);
-    end else begin
-      floor_r <= THR_W'(FLOOR_HIGH) * THR_W'(est_r.pairs);
-    end
+    floor_r     <= gate_open_r ? '0 : THR_W'(FLOOR_STEP) * THR_W'(est_r.pairs);
   end
 
   assign thr_used = (floor_r > thr_r) ? floor_r : thr_r;
