@@ -11,9 +11,7 @@ module tb_fp;
   localparam int SURVEY_CLOCKS = 400;
   localparam real QUANT_TOL = 8.0;
   localparam int GATE_K = 3584;
-  localparam int FLOOR_SPLIT = 40960;
-  localparam int FLOOR_LOW = 1152;
-  localparam int FLOOR_HIGH = 512;
+  localparam int FLOOR_STEP = 1152;
   localparam int PAIRS = 8;
   localparam real WEAK_TOL = 8.0;
   localparam real DEEP_TOL = 16.0;
@@ -358,21 +356,20 @@ module tb_fp;
     end
   endtask
 
-  // Floor of the unit description, section 2.1, shut by the gate when the
-  // spread shows noise
-  function automatic longint floor_term(input int peak_bin);
+  // Floor of the unit description, section 2.1, dropped when the spread
+  // opens the gate
+  function automatic longint floor_term();
     longint spread_value;
     spread_value = (case_spread >= 0) ? case_spread : spread_of_bins();
     if (spread_value * spread_value > GATE_K * PAIRS) return 0;
-    if (mags[peak_bin] < FLOOR_SPLIT * PAIRS) return FLOOR_LOW * PAIRS;
-    return FLOOR_HIGH * PAIRS;
+    return FLOOR_STEP * PAIRS;
   endfunction
 
   // Threshold of the unit description, section 2, in whole magnitudes
   function automatic longint pair_threshold(input int peak_bin);
     longint thr;
     thr = (longint'(live.fp_factor) * noise_floor()) >> 4;
-    if (floor_term(peak_bin) > thr) thr = floor_term(peak_bin);
+    if (floor_term() > thr) thr = floor_term();
     return 2 * thr + (thr >> 2);
   endfunction
 
@@ -598,14 +595,14 @@ module tb_fp;
       end
       check_eq($sformatf("%s %0d peak", label, frames), find_peak(), peak_bin);
       check_eq($sformatf("%s %0d noise", label, frames), noise_floor(), value[2]);
-      if (gate_open) check_eq($sformatf("%s %0d floor", label, frames), floor_term(peak_bin), 0);
+      if (gate_open) check_eq($sformatf("%s %0d floor", label, frames), floor_term(), 0);
       want_tau = tau;
       if (lead > 0.0 && first_pair_bin(peak_bin) >= tau + 3.0) want_tau = tau + lead;
       if (want_tau == tau) found_first++;
       time_case($sformatf("%s %0d", label, frames), want_tau, tol, 1'b1, frames % 2,
                 frames % 3 == 0);
       $display("%s %0d: path at %0.3f, noise %0d, spread %0d, floor %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
-               label, frames, want_tau, value[2], value[3], floor_term(peak_bin), got.fp_offset,
+               label, frames, want_tau, value[2], value[3], floor_term(), got.fp_offset,
                64.0 * (peak_bin - want_tau), last_error);
       frames++;
     end
@@ -644,10 +641,10 @@ module tb_fp;
   endtask
 
   // Gate and floor at their limits, on bins without noise. A small pair at
-  // bin 200 passes only an open gate, a larger one at bin 220 passes only
-  // the floor of a peak at FLOOR_SPLIT * pairs or over, and otherwise the
-  // search stops at the peak. The spread is driven directly. N_cir 14 and 56
-  // make GATE_K * pairs a square, so the last closed spread meets it exactly.
+  // bin 200 passes only an open gate, and the pair at bin 220 lies just
+  // under or just over the pair threshold of the floor. The spread is
+  // driven directly. N_cir 14 and 56 make GATE_K * pairs a square, so that
+  // the largest closed spread meets it exactly.
   task automatic test_gate();
     int     pair_list   [6] = '{2, 8, 14, 30, 56, 64};
     longint spread_list [$];
@@ -660,23 +657,24 @@ module tb_fp;
       while ((root + 1) * (root + 1) <= GATE_K * pairs) root++;
       spread_list = '{0, root, root + 1, 1023, 1024, 64'd1 << 24};
       foreach (spread_list[which]) begin
-        for (int high = 0; high < 2; high++) begin
+        for (int over = 0; over < 2; over++) begin
           frame_t f;
-          longint peak;
+          longint thr;
           int     want_bin;
           bit     open_gate;
           real    found;
-          peak = longint'(FLOOR_SPLIT) * pairs - 1 + high;
+          string  name;
+          thr = longint'(FLOOR_STEP) * pairs;
           for (int b = 0; b < 1024; b++) mags[b] = 0;
           mags[200] = 100 * pairs;
           mags[201] = 100 * pairs;
-          mags[220] = 900 * pairs;
-          mags[221] = 900 * pairs;
-          mags[255] = peak / 2;
-          mags[256] = peak;
-          mags[257] = peak / 2;
+          mags[220] = thr + (thr >> 3);
+          mags[221] = thr + (thr >> 3) + over;
+          mags[255] = 20000 * pairs;
+          mags[256] = 40000 * pairs;
+          mags[257] = 20000 * pairs;
           open_gate   = spread_list[which] * spread_list[which] > GATE_K * pairs;
-          want_bin    = open_gate ? 200 : (high ? 220 : 256);
+          want_bin    = open_gate ? 200 : (over ? 220 : 256);
           case_spread = spread_list[which];
           f.anchor    = 64'd17179860000;
           f.pairs     = pairs;
@@ -687,16 +685,16 @@ module tb_fp;
           f.sfd_idx   = f.anchor + 2048 * 70 + 1026;
           drive(f, 256, 1'b0, 1'b0, 1'b0);
           found = 256.0 - real'(got.fp_offset) / 64.0;
-          $display("gate: pairs %0d, spread %0d, peak %0d, gate %s, want bin %0d, found %0.2f",
-                   pairs, spread_list[which], peak, open_gate ? "open" : "shut", want_bin, found);
-          check_eq($sformatf("gate pairs %0d spread %0d peak %0d invalid", pairs,
-                             spread_list[which], peak), got.invalid, 0);
-          check_near($sformatf("gate pairs %0d spread %0d peak %0d bin", pairs,
-                               spread_list[which], peak), found, real'(want_bin), 1.0);
+          name  = $sformatf("gate pairs %0d spread %0d pair %0d", pairs, spread_list[which],
+                            mags[220] + mags[221]);
+          $display("%s: gate %s, want bin %0d, found %0.2f", name, open_gate ? "open" : "shut",
+                   want_bin, found);
+          check_eq({name, " invalid"}, got.invalid, 0);
+          check_near({name, " bin"}, found, real'(want_bin), 1.0);
         end
       end
     end
-    case_spread = -1;
+    case_spread    = -1;
     live.fp_window = 7'd32;
   endtask
 
