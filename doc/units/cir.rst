@@ -150,7 +150,9 @@ The spread is the mean step between adjacent noise bins. A constant
 in every bin, such as the one that the integer DC estimate of the front
 end leaves in a noise-free estimate, gives a spread of 0, while noise at
 the ADC raises it. mub_fp uses it to tell a noise-free estimate from a
-noisy one (first-path unit description, section 2.1).
+noisy one (first-path unit description, section 2.1). Each step is at
+most the sum of its two magnitudes, so the spread never exceeds
+2 noise + 1, which the assertion spread_bound_a checks.
 
 The window stream (win) then carries 43 beats of three magnitudes, the
 bins (peak_bin - 128 + i) mod 1024 for slot i = 3 beat + lane. Slot 128
