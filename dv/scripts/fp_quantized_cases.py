@@ -16,15 +16,28 @@ covers the integers next to the mean where the leaky loop of the front end
 can hold it. The NCO is left at zero. A path's level is its gain times 10
 ADC steps, the amplitude of a chip at the DAC.
 
+The floor of the threshold is either the present one, peak >> --shift in
+every frame, or, with --gate, the gated floor of the first-path
+description (section 2.1). The gate is open when spread^2 > GATE * N_cir,
+the spread being the mean absolute difference of adjacent magnitudes over
+bins 0 to 127, rounded down. While it is open there is no floor. While it
+is shut the floor is --low-step * N_cir for a peak under --split * N_cir,
+and otherwise the larger of peak >> --shift and --step * N_cir (a --shift
+of 40 leaves the fraction out). N_cir is --ncir, 8 unless given, and N_rep
+is raised to N_cir + 8 where needed.
+
 cases      writes one line per frame: the plateau position tau of the path
            in millionths of a bin (the pulse model of the first-path
-           description, section 2), peak_bin, the noise floor (mean magnitude of bins 0 to 127,
-           rounded down) and the 130 magnitudes of bins peak_bin - 128 to
-           peak_bin + 1.
+           description, section 2), peak_bin, the noise floor (mean
+           magnitude of bins 0 to 127, rounded down), the spread and the
+           130 magnitudes of bins peak_bin - 128 to peak_bin + 1. Frames
+           given by --frame come first.
 sidelobes  prints, over random frames, the largest sum of two adjacent
            bins ahead of the path, relative to the peak magnitude, among the
            pairs from which the search of the first-path description would
-           climb to a local maximum other than the path's.
+           climb to a local maximum other than the path's, and the frames
+           that the search times off the path. With --snr the frames carry
+           noise at the ADC as in weak.
 weak       writes frames of the same form for two paths, a weak first path
            ahead of the strongest, with complex white noise at a per-sample
            SNR (the strongest path's preamble power at the DAC, 100 g^2, over
@@ -32,9 +45,12 @@ weak       writes frames of the same form for two paths, a weak first path
            plateau position. Frames take the levels of --below in turn.
 weak-pairs prints, over frames of the weak case, the smallest sum of two
            adjacent bins of the first path relative to the peak magnitude,
-           the noise term of the threshold relative to the floor from the
-           peak, and the frames in which the search, with the floor of
-           --shift, climbs to the first path.
+           the noise term of the threshold relative to the floor, and the
+           frames in which the search climbs to the first path.
+spread     prints the spread of single paths over bands of level and over
+           SNRs, and the frames in which it opens the gate.
+replay     runs the search over the frames of a case file and prints those
+           that it times off the path.
 levels     runs the AGC loop of the front-end description (section 5) on the
            preamble from a random path loss and prints the levels at which
            the path stands when the estimate starts.
@@ -73,12 +89,20 @@ AGC_GAIN_MAX = 63
 AGC_GAIN_OFFSET_DB = -30.0
 
 
-def preamble_samples(pairs):
-    chips = codes.preamble_chips(N_REP)[:2 * codes.GOLAY_LENGTH * pairs]
+def preamble_samples(pairs, n_rep=N_REP):
+    chips = codes.preamble_chips(n_rep)[:2 * codes.GOLAY_LENGTH * pairs]
     return np.repeat(10.0 * chips, 2).astype(np.complex128)
 
 
 PREAMBLE = preamble_samples(FIRST_PAIR + N_CIR + 2)
+PREAMBLES = {N_CIR: PREAMBLE}
+
+
+def preamble_for(n_cir):
+    """DAC samples up to two pairs past the estimate, N_rep at least N_cir + 8."""
+    if n_cir not in PREAMBLES:
+        PREAMBLES[n_cir] = preamble_samples(FIRST_PAIR + n_cir + 2, max(N_REP, n_cir + 8))
+    return PREAMBLES[n_cir]
 
 
 def magnitude(bins):
@@ -89,16 +113,16 @@ def magnitude(bins):
     return np.maximum(hi, hi - hi // 8 + lo // 2)
 
 
-def estimate(delay, phase, gain, dc_shift, quantize=True):
+def estimate(delay, phase, gain, dc_shift, quantize=True, noise_var=0.0, rng=None, n_cir=N_CIR):
     """Magnitudes of the 1,024 bins and the plateau position of the path in bins."""
     taps = [rx_float.Finger(LEAD + delay, complex(gain * np.exp(1j * phase)))]
-    return estimate_taps(taps, delay, dc_shift, quantize)
+    return estimate_taps(taps, delay, dc_shift, quantize, noise_var, rng, n_cir)
 
 
-def estimate_taps(taps, delay, dc_shift, quantize=True, noise_var=0.0, rng=None):
+def estimate_taps(taps, delay, dc_shift, quantize=True, noise_var=0.0, rng=None, n_cir=N_CIR):
     """Magnitudes of the 1,024 bins, placed so that a path at LEAD + delay has
     its plateau position (returned) near bin 256."""
-    received = channel.analog_receive(PREAMBLE, taps)
+    received = channel.analog_receive(preamble_for(n_cir), taps)
     if noise_var > 0.0:
         received = channel.add_noise(received, noise_var, rng)
     if quantize:
@@ -115,7 +139,7 @@ def estimate_taps(taps, delay, dc_shift, quantize=True, noise_var=0.0, rng=None)
 
     whole = int(math.floor(LEAD + delay))
     bins = np.zeros(1024, dtype=np.complex128)
-    for n in range(N_CIR):
+    for n in range(n_cir):
         pair = FIRST_PAIR + n
         sign = 1 if pair % 2 == 0 else -1
         index = PAIR_SAMPLES * pair + whole - 256 + np.arange(1024)
@@ -136,7 +160,7 @@ def noise_var(gain, snr_db):
     return DAC_POWER * gain * gain / 10.0 ** (snr_db / 10.0)
 
 
-def weak_frame(rng, gain_low, gain_high, below_db, ahead, snr_db):
+def weak_frame(rng, gain_low, gain_high, below_db, ahead, snr_db, n_cir=N_CIR):
     """Estimate of a first path below_db under the strongest and ahead samples
     before it, and the first path's plateau position."""
     delay, phase, gain, dc_shift = random_frame(rng, gain_low, gain_high)
@@ -144,7 +168,8 @@ def weak_frame(rng, gain_low, gain_high, below_db, ahead, snr_db):
     first_gain = gain * 10.0 ** (-below_db / 20.0)
     taps = [rx_float.Finger(LEAD + delay - ahead, complex(first_gain * np.exp(1j * first_phase))),
             rx_float.Finger(LEAD + delay, complex(gain * np.exp(1j * phase)))]
-    mags, tau = estimate_taps(taps, delay, dc_shift, noise_var=noise_var(gain, snr_db), rng=rng)
+    mags, tau = estimate_taps(taps, delay, dc_shift, noise_var=noise_var(gain, snr_db), rng=rng,
+                              n_cir=n_cir)
     return mags, tau - ahead
 
 
@@ -165,15 +190,46 @@ def climb(ext, start):
     return k
 
 
-def thresholds(ext, noise, factor, shift):
-    """thr and pthr of the search, factor in 1/16."""
-    thr = max((factor * noise) >> 4, int(ext[WINDOW]) >> shift)
+def spread(mags):
+    """Mean absolute difference of adjacent magnitudes over bins 0 to 127, rounded down."""
+    return int(np.abs(np.diff(mags[:128])).sum()) >> 7
+
+
+class Rule:
+    """Floor of the threshold, from the peak or gated by the spread."""
+
+    def __init__(self, shift=6, gate=None, step=0, n_cir=N_CIR, split=None, low_step=0):
+        self.shift = shift
+        self.gate = gate
+        self.step = step
+        self.n_cir = n_cir
+        self.split = split
+        self.low_step = low_step
+
+    def is_open(self, spread_value):
+        return self.gate is not None and spread_value * spread_value > self.gate * self.n_cir
+
+    def floor(self, peak, spread_value):
+        if self.is_open(spread_value):
+            return 0
+        if self.split is not None and peak < self.split * self.n_cir:
+            return self.low_step * self.n_cir
+        return max(int(peak) >> self.shift, self.step * self.n_cir)
+
+
+def as_rule(rule):
+    return rule if isinstance(rule, Rule) else Rule(shift=rule)
+
+
+def thresholds(ext, noise, factor, rule, spread_value=0):
+    """thr and pthr of the search, factor in 1/16; rule is a Rule or PEAK_THR_SHIFT."""
+    thr = max((factor * noise) >> 4, as_rule(rule).floor(ext[WINDOW], spread_value))
     return thr, 2 * thr + (thr >> 2)
 
 
-def search(ext, noise, factor, fp_window, shift):
+def search(ext, noise, factor, fp_window, rule, spread_value=0):
     """Window slot of the local maximum that the search climbs to, or None."""
-    thr, pthr = thresholds(ext, noise, factor, shift)
+    thr, pthr = thresholds(ext, noise, factor, rule, spread_value)
     for start in range(WINDOW - fp_window, WINDOW):
         if ext[start] + ext[start + 1] > pthr:
             return climb(ext, start)
@@ -205,49 +261,129 @@ def critical_pair(mags, tau, fp_window):
 # ------------------------------------------------------------------------------
 # Commands
 # ------------------------------------------------------------------------------
+def rule_of(args):
+    return Rule(args.shift, args.gate, args.step, args.ncir, args.split, args.low_step)
+
+
+def rule_text(args):
+    if args.gate is None:
+        return "at shift %d" % args.shift
+    split = "" if args.split is None else ", split %d, low step %d" % (args.split, args.low_step)
+    return "gate %d, shift %d, step %d%s, N_cir %d" % (args.gate, args.shift, args.step, split, args.ncir)
+
+
+def frame_line(mags, tau):
+    peak_bin, ext = window(mags)
+    noise = int(mags[:128].sum()) >> 7
+    return "%d %d %d %d %s" % (round(tau * 1e6), peak_bin, noise, spread(mags),
+                               " ".join(str(int(v)) for v in ext))
+
+
+CASE_HEADER = [
+    "# from the reference model dv/model; do not edit",
+    "# tau_millionths peak_bin noise spread mag[peak_bin - 128] ... mag[peak_bin + 1]",
+]
+
+
 def write_cases(args):
     rng = np.random.default_rng(args.seed)
-    lines = [
-        "# written by dv/scripts/fp_quantized_cases.py cases --seed %d --frames %d"
-        " --gain %.2f %.2f" % (args.seed, args.frames, args.gain[0], args.gain[1]),
-        "# from the reference model dv/model; do not edit",
-        "# tau_millionths peak_bin noise mag[peak_bin - 128] ... mag[peak_bin + 1]",
-    ]
+    given = "".join(" --frame %s" % " ".join(values) for values in args.frame)
+    lines = ["# written by dv/scripts/fp_quantized_cases.py cases --seed %d --frames %d"
+             " --gain %.2f %.2f%s" % (args.seed, args.frames, args.gain[0], args.gain[1], given)]
+    lines += CASE_HEADER
+    for values in args.frame:
+        delay, phase, gain = (float(v) for v in values[:3])
+        dc_shift = (int(values[3]), int(values[4]))
+        mags, tau = estimate(delay, phase, gain, dc_shift, quantize=not args.ideal)
+        lines.append(frame_line(mags, tau))
     for _ in range(args.frames):
         delay, phase, gain, dc_shift = random_frame(rng, *args.gain)
         mags, tau = estimate(delay, phase, gain, dc_shift, quantize=not args.ideal)
-        peak_bin, ext = window(mags)
-        noise = int(mags[:128].sum()) >> 7
-        lines.append("%d %d %d %s" % (round(tau * 1e6), peak_bin, noise, " ".join(str(int(v)) for v in ext)))
+        lines.append(frame_line(mags, tau))
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text("\n".join(lines) + "\n")
 
 
+def given_frames(values):
+    for frame in values:
+        yield float(frame[0]), float(frame[1]), float(frame[2]), (int(frame[3]), int(frame[4]))
+
+
 def survey_sidelobes(args):
     rng = np.random.default_rng(args.seed)
+    rule = rule_of(args)
     worst = 0.0
     hits = 0
     margin = math.inf
     missed = 0
-    for _ in range(args.frames):
-        delay, phase, gain, dc_shift = random_frame(rng, *args.gain)
-        mags, tau = estimate(delay, phase, gain, dc_shift)
+    opened = 0
+    missed_open = 0
+    frames = list(given_frames(args.frame))
+    frames += [random_frame(rng, *args.gain) for _ in range(args.frames)] if args.snr is None else []
+    for index in range(len(frames) if args.snr is None else len(frames) + args.frames):
+        if index < len(frames):
+            delay, phase, gain, dc_shift = frames[index]
+        else:
+            delay, phase, gain, dc_shift = random_frame(rng, *args.gain)
+        if args.snr is None:
+            mags, tau = estimate(delay, phase, gain, dc_shift, n_cir=args.ncir)
+        else:
+            mags, tau = estimate(delay, phase, gain, dc_shift, noise_var=noise_var(gain, args.snr),
+                                 rng=rng, n_cir=args.ncir)
         ratio, where = critical_pair(mags, tau, args.window)
         hits += ratio > 0.0
         peak_bin, ext = window(mags)
         noise = int(mags[:128].sum()) >> 7
+        spread_value = spread(mags)
+        opened += rule.is_open(spread_value)
         if ratio > 0.0:
-            _, pthr = thresholds(ext, noise, args.factor, args.shift)
+            _, pthr = thresholds(ext, noise, args.factor, rule, spread_value)
             margin = min(margin, 20.0 * math.log10(pthr / (ratio * ext[WINDOW])))
-        k = search(ext, noise, args.factor, args.window, args.shift)
-        missed += k is None or abs(peak_bin - WINDOW + k - tau) > 1.5
+        k = search(ext, noise, args.factor, args.window, rule, spread_value)
+        off = k is None or abs(peak_bin - WINDOW + k - tau) > 1.5
+        missed += off
+        missed_open += off and rule.is_open(spread_value)
         if ratio > worst:
             worst = ratio
             print("delay %.3f phase %.3f gain %.3f dc %+d %+d: pair %.5f of the peak at %+.2f bins"
                   % (delay, phase, gain, dc_shift[0], dc_shift[1], ratio, where))
+        if off and args.gate is not None:
+            print("off the path: delay %.6f phase %.6f gain %.6f dc %+d %+d, spread %d, %s"
+                  % (delay, phase, gain, dc_shift[0], dc_shift[1], spread_value,
+                     "no first path" if k is None else "found at %+.2f bins" % (peak_bin - WINDOW + k - tau)))
+    opened_text = "" if args.gate is None else ", gate open %d, off the path with it open %d" % (
+        opened, missed_open)
     print("frames %d, with a critical pair %d, largest pair %.5f of the peak, "
-          "smallest margin under pthr %.2f dB, timed off the path %d, at shift %d"
-          % (args.frames, hits, worst, margin, missed, args.shift))
+          "smallest margin under pthr %.2f dB, timed off the path %d%s, %s"
+          % (args.frames + len(args.frame), hits, worst, margin, missed, opened_text, rule_text(args)))
+
+
+def replay(args):
+    """Search of every frame of a case file under the rule."""
+    rule = rule_of(args)
+    found = 0
+    opened = 0
+    frames = 0
+    for line in Path(args.case).read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        values = [int(v) for v in line.split()]
+        if len(values) != 4 + WINDOW + 2:
+            raise SystemExit("unparsed line in %s: %d values" % (args.case, len(values)))
+        tau = values[0] / 1e6 - (values[1] - WINDOW)
+        noise, spread_value = values[2], values[3]
+        ext = np.array(values[4:], dtype=np.int64)
+        opened += rule.is_open(spread_value)
+        k = search(ext, noise, args.factor, args.window, rule, spread_value)
+        on = k is not None and abs(k - tau) <= 1.5
+        found += on
+        frames += 1
+        if not on:
+            print("frame %d: %s" % (frames, "no first path" if k is None else
+                                     "found at %+.2f bins" % (k - tau)))
+    print("%s: %d frames, %d timed on the path%s, %s"
+          % (args.case, frames, found, "" if args.gate is None else ", gate open %d" % opened,
+             rule_text(args)))
 
 
 def write_weak(args):
@@ -258,41 +394,72 @@ def write_weak(args):
         " --gain %.2f %.2f --snr %g --below %s --ahead-ns %g"
         % (args.seed, args.frames, args.gain[0], args.gain[1], args.snr,
            " ".join("%g" % b for b in args.below), args.ahead_ns),
-        "# from the reference model dv/model; do not edit",
-        "# tau_millionths peak_bin noise mag[peak_bin - 128] ... mag[peak_bin + 1]",
     ]
+    lines += CASE_HEADER
     for frame in range(args.frames):
         below = args.below[frame % len(args.below)]
         mags, tau = weak_frame(rng, args.gain[0], args.gain[1], below, ahead, args.snr)
-        peak_bin, ext = window(mags)
-        noise = int(mags[:128].sum()) >> 7
-        lines.append("%d %d %d %s" % (round(tau * 1e6), peak_bin, noise, " ".join(str(int(v)) for v in ext)))
+        lines.append(frame_line(mags, tau))
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text("\n".join(lines) + "\n")
 
 
 def survey_weak(args):
     ahead = args.ahead_ns / channel.SAMPLE_NS
+    rule = rule_of(args)
+    closed = Rule(args.shift, 0, args.step, args.ncir, args.split, args.low_step)
     for snr in args.snr:
         for below in args.below:
             rng = np.random.default_rng(args.seed)
             pairs = []
             ratios = []
             found = 0
+            opened = 0
             for _ in range(args.frames):
-                mags, tau = weak_frame(rng, args.gain[0], args.gain[1], below, ahead, snr)
+                mags, tau = weak_frame(rng, args.gain[0], args.gain[1], below, ahead, snr, args.ncir)
                 peak_bin, ext = window(mags)
                 noise = int(mags[:128].sum()) >> 7
+                spread_value = spread(mags)
+                opened += rule.is_open(spread_value)
+                floor = closed.floor(ext[WINDOW], 0)
                 pairs.append(first_pair(mags, tau) / ext[WINDOW])
-                ratios.append(((args.factor * noise) >> 4) / (int(ext[WINDOW]) >> args.shift))
-                k = search(ext, noise, args.factor, args.window, args.shift)
+                ratios.append(((args.factor * noise) >> 4) / floor if floor else math.inf)
+                k = search(ext, noise, args.factor, args.window, rule, spread_value)
                 found += k is not None and abs(peak_bin - WINDOW + k - tau) <= 1.5
             pthr = 2.25 / 2 ** args.shift
+            rule_part = (" " + rule_text(args) if args.gate is None
+                         else ", gate open in %d, %s" % (opened, rule_text(args)))
             print("snr %5.1f dB, first path %4.1f dB under: smallest first pair %.4f of the peak"
                   " (%.2f dB over %.4f), noise term over floor median %.3f max %.3f,"
-                  " first path found in %d of %d at shift %d"
+                  " first path found in %d of %d%s"
                   % (snr, below, min(pairs), 20.0 * math.log10(min(pairs) / pthr), pthr,
-                     float(np.median(ratios)), max(ratios), found, args.frames, args.shift))
+                     float(np.median(ratios)), max(ratios), found, args.frames, rule_part))
+
+
+def survey_spread(args):
+    """Spread of single paths over levels and SNRs, against the gate."""
+    bands = [(args.levels[i] / 10.0, args.levels[i + 1] / 10.0) for i in range(len(args.levels) - 1)]
+    for snr in args.snr:
+        for low, high in bands:
+            rng = np.random.default_rng(args.seed)
+            values = []
+            noises = []
+            for _ in range(args.frames):
+                delay, phase, gain, dc_shift = random_frame(rng, low, high)
+                variance = 0.0 if snr is None else noise_var(gain, snr)
+                mags, _ = estimate(delay, phase, gain, dc_shift, noise_var=variance, rng=rng,
+                                   n_cir=args.ncir)
+                values.append(spread(mags))
+                noises.append(int(mags[:128].sum()) >> 7)
+            values = np.array(values, dtype=np.int64)
+            square = values * values / args.ncir
+            opened = int(np.count_nonzero(values * values > args.gate * args.ncir))
+            print("N_cir %2d, %s, %5.2f to %5.2f ADC steps: spread min %d median %d max %d,"
+                  " spread^2/N_cir min %.0f max %.0f, noise median %d, gate %d open in %d of %d"
+                  % (args.ncir, "no noise" if snr is None else "%g dB per sample" % snr,
+                     10.0 * low, 10.0 * high, values.min(), int(np.median(values)), values.max(),
+                     square.min(), square.max(), int(np.median(noises)), args.gate, opened,
+                     args.frames), flush=True)
 
 
 # ------------------------------------------------------------------------------
@@ -370,6 +537,10 @@ def survey_levels(args):
              np.median(levels)))
 
 
+def snr_or_none(text):
+    return None if text == "none" else float(text)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     commands = parser.add_subparsers(dest="command", required=True)
@@ -377,14 +548,27 @@ def main():
     cases.add_argument("--out", required=True)
     cases.add_argument("--ideal", action="store_true", help="skip the ADC and the DC estimate")
     sidelobes = commands.add_parser("sidelobes")
+    sidelobes.add_argument("--snr", type=float, default=None,
+                           help="per-sample SNR in dB, none without noise")
+    replay_case = commands.add_parser("replay")
+    replay_case.add_argument("case", help="case file written by cases or weak")
+    for command in (cases, sidelobes):
+        command.add_argument("--frame", nargs=5, action="append", default=[],
+                             metavar=("DELAY", "PHASE", "GAIN", "DC_I", "DC_Q"),
+                             help="a given frame, taken ahead of the random ones")
     weak = commands.add_parser("weak")
     weak.add_argument("--out", required=True)
     weak_pairs = commands.add_parser("weak-pairs")
+    spread_survey = commands.add_parser("spread")
+    spread_survey.add_argument("--snr", type=snr_or_none, nargs="+", default=[None, 20.0],
+                               help="per-sample SNRs in dB, none without noise")
+    spread_survey.add_argument("--levels", type=float, nargs="+", default=[3, 5, 8, 12, 16, 20],
+                               help="edges of the level bands in ADC steps")
     levels = commands.add_parser("levels")
     levels.add_argument("--snr", type=float, default=None,
                         help="per-sample SNR in dB, none without noise")
     levels.add_argument("--start", choices=("idle", "any"), default="idle")
-    for command in (cases, sidelobes, weak, weak_pairs, levels):
+    for command in (cases, sidelobes, weak, weak_pairs, spread_survey, levels):
         command.add_argument("--seed", type=int, default=1)
         command.add_argument("--frames", type=int, default=48)
     for command in (cases, sidelobes, weak, weak_pairs):
@@ -398,13 +582,23 @@ def main():
         command.add_argument("--below", type=float, nargs="+", default=[24.0, 28.0],
                              help="first path under the strongest, dB")
         command.add_argument("--ahead-ns", type=float, default=10.0)
-    for command in (sidelobes, weak_pairs):
+    for command in (sidelobes, weak_pairs, replay_case):
         command.add_argument("--window", type=int, default=64)
         command.add_argument("--factor", type=int, default=64, help="fp_factor in 1/16")
         command.add_argument("--shift", type=int, default=6, help="PEAK_THR_SHIFT")
+        command.add_argument("--step", type=int, default=0,
+                             help="floor per estimate pair, with --gate")
+        command.add_argument("--split", type=int, default=None,
+                             help="peak per estimate pair under which --low-step applies")
+        command.add_argument("--low-step", type=int, default=0,
+                             help="floor per estimate pair under --split")
+    for command in (sidelobes, weak_pairs, spread_survey, replay_case):
+        command.add_argument("--ncir", type=int, default=N_CIR, help="estimate pairs")
+        command.add_argument("--gate", type=int, default=None if command is not spread_survey else 0,
+                             help="floor only while spread^2 <= GATE * N_cir")
     args = parser.parse_args()
     {"cases": write_cases, "sidelobes": survey_sidelobes, "weak": write_weak,
-     "weak-pairs": survey_weak, "levels": survey_levels}[args.command](args)
+     "weak-pairs": survey_weak, "spread": survey_spread, "replay": replay, "levels": survey_levels}[args.command](args)
 
 
 if __name__ == "__main__":
