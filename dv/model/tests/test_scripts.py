@@ -220,7 +220,7 @@ def test_gen_tx_vectors_flags_dac_floor(tmp_path):
 # ------------------------------------------------------------------------------
 # fp_quantized_cases
 # ------------------------------------------------------------------------------
-@pytest.mark.parametrize("case", ["fp_quantized", "fp_weak_first"])
+@pytest.mark.parametrize("case", ["fp_quantized", "fp_weak_first", "fp_deep_first", "fp_low_level"])
 def test_fp_case_file_matches_its_generator(tmp_path, case):
     committed = SCRIPTS.parent / "tests" / "cases" / case / "frames.txt"
     header = committed.read_text().splitlines()[0]
@@ -229,3 +229,83 @@ def test_fp_case_file_matches_its_generator(tmp_path, case):
     subprocess.run([sys.executable, str(SCRIPTS / "fp_quantized_cases.py")] + argv
                    + ["--out", str(out)], check=True, cwd=SCRIPTS.parents[1])
     assert out.read_text() == committed.read_text()
+
+
+fp_cases = load_script("fp_quantized_cases")
+MENDED = dict(gate=3584, step=1152)
+CASE_B = (0.884083, 0.586705, 0.540560, (0, 0))
+
+
+def mended_rule(n_cir=8):
+    return fp_cases.Rule(40, n_cir=n_cir, **MENDED)
+
+
+def search_frame(mags, tau, rule):
+    """Offset of the local maximum found from the plateau point, None when none is found."""
+    peak_bin, ext = fp_cases.window(mags)
+    noise = int(mags[:128].sum()) >> 7
+    k = fp_cases.search(ext, noise, 64, 64, rule, fp_cases.spread(mags))
+    return None if k is None else peak_bin - fp_cases.WINDOW + k - tau
+
+
+def test_fp_spread_formula():
+    mags = np.full(1024, 7, dtype=np.int64)
+    mags[0:128:2] = 307
+    mags[128:] = 90000
+    assert fp_cases.spread(mags) == (127 * 300) >> 7
+
+
+@pytest.mark.parametrize("dc_shift", [(0, 0), (1, -1), (-1, 1)])
+def test_fp_spread_ignores_dc_estimate(dc_shift):
+    mags, _ = fp_cases.estimate(0.3, 1.0, 1.0, dc_shift)
+    assert int(mags[:128].sum()) >> 7 > 0
+    assert fp_cases.spread(mags) == 0
+
+
+@pytest.mark.parametrize("n_cir", [2, 8, 16])
+def test_fp_gate_opens_on_noise_only(n_cir):
+    rng = np.random.default_rng(5)
+    rule = mended_rule(n_cir)
+    clean, _ = fp_cases.estimate(0.4, 2.0, 1.3, (1, 0), n_cir=n_cir)
+    noisy, _ = fp_cases.estimate(0.4, 2.0, 1.3, (1, 0), noise_var=fp_cases.noise_var(1.3, 20.0),
+                                 rng=rng, n_cir=n_cir)
+    assert not rule.is_open(fp_cases.spread(clean))
+    assert rule.is_open(fp_cases.spread(noisy))
+
+
+def test_fp_floor_shape():
+    rule = mended_rule(8)
+    for peak in (1000, 40960 * 8, 10 ** 6):
+        assert rule.floor(peak, 0) == 1152 * 8
+        assert rule.floor(peak, 169) == 1152 * 8
+        assert rule.floor(peak, 170) == 0
+    assert mended_rule(64).floor(10 ** 6, 478) == 1152 * 64
+    assert mended_rule(64).floor(10 ** 6, 479) == 0
+    assert fp_cases.Rule(6).floor(64000, 10 ** 6) == 1000
+
+
+def test_fp_case_b_on_the_path():
+    delay, phase, gain, dc_shift = CASE_B
+    mags, tau = fp_cases.estimate(delay, phase, gain, dc_shift)
+    assert search_frame(mags, tau, fp_cases.Rule(6)) < -1.5
+    assert abs(search_frame(mags, tau, mended_rule())) <= 1.5
+
+
+def test_fp_tied_leading_edge_on_the_path():
+    mags, tau = fp_cases.estimate(0.969977, 1.828343, 1.144568, (-1, 0))
+    assert search_frame(mags, tau, fp_cases.Rule(6)) < -1.5
+    assert abs(search_frame(mags, tau, mended_rule())) <= 1.5
+
+
+def test_fp_deep_first_path_with_gate_open():
+    rng = np.random.default_rng(1)
+    ahead = 10.0 / fp_cases.channel.SAMPLE_NS
+    found = {"old": 0, "mended": 0, "noise": 0}
+    for _ in range(12):
+        mags, tau = fp_cases.weak_frame(rng, 1.16, 1.52, 34.0, ahead, 20.0)
+        for name, rule in (("old", fp_cases.Rule(6)), ("mended", mended_rule()),
+                           ("noise", fp_cases.Rule(40))):
+            offset = search_frame(mags, tau, rule)
+            found[name] += offset is not None and abs(offset) <= 1.5
+    assert found["mended"] == found["noise"] == 12
+    assert found["old"] < 12
