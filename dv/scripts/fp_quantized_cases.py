@@ -36,8 +36,9 @@ sidelobes  prints, over random frames, the largest sum of two adjacent
            bins ahead of the path, relative to the peak magnitude, among the
            pairs from which the search of the first-path description would
            climb to a local maximum other than the path's, and the frames
-           that the search times off the path. With --snr the frames carry
-           noise at the ADC as in weak.
+           that the search times off the path. Frames whose largest bin is
+           not on the path are counted apart and not searched. With --snr
+           the frames carry noise at the ADC as in weak.
 weak       writes frames of the same form for two paths, a weak first path
            ahead of the strongest, with complex white noise at a per-sample
            SNR (the strongest path's preamble power at the DAC, 100 g^2, over
@@ -318,6 +319,7 @@ def survey_sidelobes(args):
     missed = 0
     opened = 0
     missed_open = 0
+    hidden = 0
     frames = list(given_frames(args.frame))
     frames += [random_frame(rng, *args.gain) for _ in range(args.frames)] if args.snr is None else []
     for index in range(len(frames) if args.snr is None else len(frames) + args.frames):
@@ -330,6 +332,9 @@ def survey_sidelobes(args):
         else:
             mags, tau = estimate(delay, phase, gain, dc_shift, noise_var=noise_var(gain, args.snr),
                                  rng=rng, n_cir=args.ncir)
+        if abs(int(np.argmax(mags)) - tau) > 1.5:
+            hidden += 1
+            continue
         ratio, where = critical_pair(mags, tau, args.window)
         hits += ratio > 0.0
         peak_bin, ext = window(mags)
@@ -353,9 +358,11 @@ def survey_sidelobes(args):
                      "no first path" if k is None else "found at %+.2f bins" % (peak_bin - WINDOW + k - tau)))
     opened_text = "" if args.gate is None else ", gate open %d, off the path with it open %d" % (
         opened, missed_open)
-    print("frames %d, with a critical pair %d, largest pair %.5f of the peak, "
+    hidden_text = "" if not hidden else ", peak off the path (no path to time) %d" % hidden
+    print("frames %d%s, with a critical pair %d, largest pair %.5f of the peak, "
           "smallest margin under pthr %.2f dB, timed off the path %d%s, %s"
-          % (args.frames + len(args.frame), hits, worst, margin, missed, opened_text, rule_text(args)))
+          % (args.frames + len(args.frame), hidden_text, hits, worst, margin, missed, opened_text,
+             rule_text(args)))
 
 
 def replay(args):
