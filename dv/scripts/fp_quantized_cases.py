@@ -270,7 +270,8 @@ def rule_text(args):
     if args.gate is None:
         return "at shift %d" % args.shift
     split = "" if args.split is None else ", split %d, low step %d" % (args.split, args.low_step)
-    return "gate %d, shift %d, step %d%s, N_cir %d" % (args.gate, args.shift, args.step, split, args.ncir)
+    return "gate %d, shift %d, step %d%s, N_cir %d" % (args.gate, args.shift, args.step, split,
+                                                       args.ncir)
 
 
 def frame_line(mags, tau):
@@ -320,11 +321,10 @@ def survey_sidelobes(args):
     opened = 0
     missed_open = 0
     hidden = 0
-    frames = list(given_frames(args.frame))
-    frames += [random_frame(rng, *args.gain) for _ in range(args.frames)] if args.snr is None else []
-    for index in range(len(frames) if args.snr is None else len(frames) + args.frames):
-        if index < len(frames):
-            delay, phase, gain, dc_shift = frames[index]
+    given = list(given_frames(args.frame))
+    for index in range(len(given) + args.frames):
+        if index < len(given):
+            delay, phase, gain, dc_shift = given[index]
         else:
             delay, phase, gain, dc_shift = random_frame(rng, *args.gain)
         if args.snr is None:
@@ -353,9 +353,9 @@ def survey_sidelobes(args):
             print("delay %.3f phase %.3f gain %.3f dc %+d %+d: pair %.5f of the peak at %+.2f bins"
                   % (delay, phase, gain, dc_shift[0], dc_shift[1], ratio, where))
         if off and args.gate is not None:
+            found = "no first path" if k is None else "found at %+.2f bins" % (peak_bin - WINDOW + k - tau)
             print("off the path: delay %.6f phase %.6f gain %.6f dc %+d %+d, spread %d, %s"
-                  % (delay, phase, gain, dc_shift[0], dc_shift[1], spread_value,
-                     "no first path" if k is None else "found at %+.2f bins" % (peak_bin - WINDOW + k - tau)))
+                  % (delay, phase, gain, dc_shift[0], dc_shift[1], spread_value, found))
     opened_text = "" if args.gate is None else ", gate open %d, off the path with it open %d" % (
         opened, missed_open)
     hidden_text = "" if not hidden else ", peak off the path (no path to time) %d" % hidden
@@ -420,6 +420,7 @@ def survey_weak(args):
             rng = np.random.default_rng(args.seed)
             pairs = []
             ratios = []
+            margins = []
             found = 0
             opened = 0
             for _ in range(args.frames):
@@ -430,22 +431,28 @@ def survey_weak(args):
                 opened += rule.is_open(spread_value)
                 floor = closed.floor(ext[WINDOW], 0)
                 pairs.append(first_pair(mags, tau) / ext[WINDOW])
+                margins.append(first_pair(mags, tau) / max(2 * floor + (floor >> 2), 1))
                 ratios.append(((args.factor * noise) >> 4) / floor if floor else math.inf)
                 k = search(ext, noise, args.factor, args.window, rule, spread_value)
                 found += k is not None and abs(peak_bin - WINDOW + k - tau) <= 1.5
-            pthr = 2.25 / 2 ** args.shift
-            rule_part = (" " + rule_text(args) if args.gate is None
-                         else ", gate open in %d, %s" % (opened, rule_text(args)))
+            if args.gate is None:
+                pthr = 2.25 / 2 ** args.shift
+                over = "%.2f dB over %.4f" % (20.0 * math.log10(min(pairs) / pthr), pthr)
+                rule_part = " " + rule_text(args)
+            else:
+                over = "%.2f dB over the floor's pthr" % (20.0 * math.log10(min(margins)))
+                rule_part = ", gate open in %d, %s" % (opened, rule_text(args))
             print("snr %5.1f dB, first path %4.1f dB under: smallest first pair %.4f of the peak"
-                  " (%.2f dB over %.4f), noise term over floor median %.3f max %.3f,"
+                  " (%s), noise term over floor median %.3f max %.3f,"
                   " first path found in %d of %d%s"
-                  % (snr, below, min(pairs), 20.0 * math.log10(min(pairs) / pthr), pthr,
-                     float(np.median(ratios)), max(ratios), found, args.frames, rule_part))
+                  % (snr, below, min(pairs), over, float(np.median(ratios)), max(ratios), found,
+                     args.frames, rule_part))
 
 
 def survey_spread(args):
     """Spread of single paths over levels and SNRs, against the gate."""
-    bands = [(args.levels[i] / 10.0, args.levels[i + 1] / 10.0) for i in range(len(args.levels) - 1)]
+    edges = [level / 10.0 for level in args.levels]
+    bands = list(zip(edges[:-1], edges[1:]))
     for snr in args.snr:
         for low, high in bands:
             rng = np.random.default_rng(args.seed)
@@ -601,11 +608,14 @@ def main():
                              help="floor per estimate pair under --split")
     for command in (sidelobes, weak_pairs, spread_survey, replay_case):
         command.add_argument("--ncir", type=int, default=N_CIR, help="estimate pairs")
-        command.add_argument("--gate", type=int, default=None if command is not spread_survey else 0,
+    for command in (sidelobes, weak_pairs, replay_case):
+        command.add_argument("--gate", type=int, default=None,
                              help="floor only while spread^2 <= GATE * N_cir")
+    spread_survey.add_argument("--gate", type=int, default=3584, help="gate of the count")
     args = parser.parse_args()
     {"cases": write_cases, "sidelobes": survey_sidelobes, "weak": write_weak,
-     "weak-pairs": survey_weak, "spread": survey_spread, "replay": replay, "levels": survey_levels}[args.command](args)
+     "weak-pairs": survey_weak, "spread": survey_spread, "replay": replay,
+     "levels": survey_levels}[args.command](args)
 
 
 if __name__ == "__main__":
