@@ -27,8 +27,11 @@ module mub_fp
   localparam int THR_W = MAG_W + 4;
   localparam int PAIR_THR_W = THR_W + 2;
 
-  // Threshold floor, the peak magnitude over 2^PEAK_THR_SHIFT
-  localparam int PEAK_THR_SHIFT = 6;
+  // Threshold floor per estimate pair, held only while spread^2 <= GATE_K * pairs
+  localparam int GATE_K = 3584;
+  localparam int FLOOR_STEP = 1152;
+  localparam int GATE_SPREAD_W = ($clog2(GATE_K * NCIR_MAX + 1) + 1) / 2 + 1;
+  localparam int GATE_W = 2 * GATE_SPREAD_W;
 
   localparam int SPAN_W = 24;
   localparam int PROD_W = DRIFT_W + SPAN_W;
@@ -128,7 +131,9 @@ module mub_fp
   // ===========================================================================
   logic                             s1_valid_r;
   logic [     THR_W-1:0]            thr_r;
-  logic [     THR_W-1:0]            peak_thr_r;
+  logic [GATE_SPREAD_W-1:0]         spread_sat;
+  logic                             gate_open_r;
+  logic [     THR_W-1:0]            floor_r;
   logic [     THR_W-1:0]            thr_used;
   logic [PAIR_THR_W-1:0]            pair_thr_r;
   logic [   INDEX_W-1:0]            win_low_r;
@@ -146,11 +151,22 @@ module mub_fp
     end
   end
 
-  // Without noise at the ADC the noise term can fall under the quantization
-  // sidelobes of the path, so the threshold is held at the floor from the
-  // peak or above. The floor sits just over those sidelobes, since a higher
-  // floor passes over first paths that stand far above the noise.
-  assign thr_used = (peak_thr_r > thr_r) ? peak_thr_r : thr_r;
+  // Without noise at the ADC the noise term can fall under the rounding
+  // sidelobes of the path, so the floor holds the threshold over them. Noise
+  // that raises the spread over the gate limit breaks the sidelobes up, and
+  // the floor is then dropped so that it cannot hide a weak first path.
+  // The gate and floor take two clocks from est_r, which holds from est.valid,
+  // well ahead of the last window beat.
+  assign spread_sat = (est_r.spread > MAG_W'((1 << GATE_SPREAD_W) - 1)) ? '1 :
+                      GATE_SPREAD_W'(est_r.spread);
+
+  always_ff @(posedge i_clk) begin
+    gate_open_r <= GATE_W'(spread_sat) * GATE_W'(spread_sat) >
+                   GATE_W'(GATE_K) * GATE_W'(est_r.pairs);
+    floor_r     <= gate_open_r ? '0 : THR_W'(FLOOR_STEP) * THR_W'(est_r.pairs);
+  end
+
+  assign thr_used = (floor_r > thr_r) ? floor_r : thr_r;
 
   // A pair of bins is compared in sum against 9/4 of the threshold. The sum
   // keeps a path whose energy is split over both bins, and the extra quarter
@@ -158,7 +174,6 @@ module mub_fp
   // threshold, at every factor from 2.
   always_ff @(posedge i_clk) begin
     thr_r      <= THR_W'((MAG_W + 8)'(i_live.fp_factor) * (MAG_W + 8)'(est_r.noise) >> 4);
-    peak_thr_r <= THR_W'(est_r.peak_mag >> PEAK_THR_SHIFT);
     pair_thr_r <= {thr_used, 1'b0} + PAIR_THR_W'(thr_used >> 2);
     win_low_r  <= INDEX_W'(FP_WIN_BINS) - INDEX_W'(i_live.fp_window);
   end
@@ -513,5 +528,10 @@ module mub_fp
 
   local_found_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) max_valid && found_d_r[1] |-> max_found);
+
+  // The gate and floor need est_r two clocks ahead of the pair threshold
+  floor_settled_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || abort)
+    search_start |-> $past(have_est_r, 2) && (est_r == $past(est_r, 1)) && (est_r == $past(est_r, 2)));
 
 endmodule

@@ -10,8 +10,13 @@ module tb_fp;
   localparam int WATCHDOG = 200_000;
   localparam int SURVEY_CLOCKS = 400;
   localparam real QUANT_TOL = 8.0;
-  localparam int PEAK_THR_SHIFT = 6;
+  localparam int GATE_K = 3584;
+  localparam int FLOOR_STEP = 1152;
+  localparam int PAIRS = 8;
   localparam real WEAK_TOL = 8.0;
+  localparam real DEEP_TOL = 16.0;
+  localparam real LOW_TOL = 16.0;
+  localparam real AHEAD = 9.984;
   localparam real PI = 3.14159265358979;
 
   // The timestamp refers to the start of the held DAC sample, half a sample
@@ -209,6 +214,7 @@ module tb_fp;
     est.pairs     = 7'(f.pairs);
     est.empty     = empty;
     est.noise     = MAG_W'(noise_floor());
+    est.spread    = MAG_W'((case_spread >= 0) ? case_spread : spread_of_bins());
     @(negedge clk);
     est.valid = 1'b0;
     repeat (3) @(negedge clk);
@@ -239,6 +245,18 @@ module tb_fp;
     longint sum;
     sum = 0;
     for (int b = 0; b < 128; b++) sum += mags[b];
+    return sum >> 7;
+  endfunction
+
+  // Spread of the estimate summary, or the one of a case file when set
+  longint case_spread = -1;
+
+  function automatic longint spread_of_bins();
+    longint sum;
+    sum = 0;
+    for (int b = 1; b < 128; b++) begin
+      sum += (mags[b] >= mags[b-1]) ? mags[b] - mags[b-1] : mags[b-1] - mags[b];
+    end
     return sum >> 7;
   endfunction
 
@@ -277,7 +295,7 @@ module tb_fp;
     real    ts_true;
     peak_bin    = find_peak();
     f.anchor    = 64'd17179860000 + $urandom_range(5000);
-    f.pairs     = 8;
+    f.pairs     = PAIRS;
     f.step_acc  = 0;
     f.step_sum  = 0;
     f.drift     = 0;
@@ -338,11 +356,20 @@ module tb_fp;
     end
   endtask
 
+  // Floor of the unit description, section 2.1, dropped when the spread
+  // opens the gate
+  function automatic longint floor_term();
+    longint spread_value;
+    spread_value = (case_spread >= 0) ? case_spread : spread_of_bins();
+    if (spread_value * spread_value > GATE_K * PAIRS) return 0;
+    return FLOOR_STEP * PAIRS;
+  endfunction
+
   // Threshold of the unit description, section 2, in whole magnitudes
   function automatic longint pair_threshold(input int peak_bin);
     longint thr;
     thr = (longint'(live.fp_factor) * noise_floor()) >> 4;
-    if ((mags[peak_bin] >> PEAK_THR_SHIFT) > thr) thr = mags[peak_bin] >> PEAK_THR_SHIFT;
+    if (floor_term() > thr) thr = floor_term();
     return 2 * thr + (thr >> 2);
   endfunction
 
@@ -526,8 +553,14 @@ module tb_fp;
     return value.size();
   endfunction
 
-  // Frames of a case file, each checked on the path at tau within tol
-  task automatic time_case_file(input string label, input real tol);
+  // Frames of a case file, each checked on the path at tau within tol. With
+  // a lead, tau is a first path that far ahead of the strongest, which is
+  // expected instead when the rule passes none of the first path's pairs.
+  // With gate_open set, every frame must drop the floor.
+  int found_first;
+
+  task automatic time_case_file(input string label, input real tol, input real lead = 0.0,
+                                input bit gate_open = 1'b0);
     string  path;
     string  line;
     int     fd;
@@ -542,29 +575,39 @@ module tb_fp;
       fail({"cannot open ", path});
       return;
     end
-    frames = 0;
+    frames      = 0;
+    found_first = 0;
     while ($fgets(line, fd)) begin
       int  peak_bin;
       real tau;
+      real want_tau;
       if (line.len() < 2 || line[0] == "#") continue;
-      if (split_line(line, value) != FP_WIN_BINS + 5) begin
+      if (split_line(line, value) != FP_WIN_BINS + 6) begin
         fail($sformatf("unparsed line: %s", line));
         continue;
       end
-      tau      = real'(value[0]) / 1.0e6;
-      peak_bin = int'(value[1]);
+      tau         = real'(value[0]) / 1.0e6;
+      peak_bin    = int'(value[1]);
+      case_spread = value[3];
       for (int b = 0; b < 1024; b++) mags[b] = value[2];
       for (int slot = 0; slot < FP_WIN_BINS + 2; slot++) begin
-        mags[peak_bin-FP_WIN_BINS+slot] = value[3+slot];
+        mags[peak_bin-FP_WIN_BINS+slot] = value[4+slot];
       end
       check_eq($sformatf("%s %0d peak", label, frames), find_peak(), peak_bin);
       check_eq($sformatf("%s %0d noise", label, frames), noise_floor(), value[2]);
-      time_case($sformatf("%s %0d", label, frames), tau, tol, 1'b1, frames % 2, frames % 3 == 0);
-      $display("%s %0d: path at %0.3f, noise %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
-               label, frames, tau, value[2], got.fp_offset, 64.0 * (peak_bin - tau), last_error);
+      if (gate_open) check_eq($sformatf("%s %0d floor", label, frames), floor_term(), 0);
+      want_tau = tau;
+      if (lead > 0.0 && first_pair_bin(peak_bin) >= tau + 3.0) want_tau = tau + lead;
+      if (want_tau == tau) found_first++;
+      time_case($sformatf("%s %0d", label, frames), want_tau, tol, 1'b1, frames % 2,
+                frames % 3 == 0);
+      $display("%s %0d: path at %0.3f, noise %0d, spread %0d, floor %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
+               label, frames, want_tau, value[2], value[3], floor_term(), got.fp_offset,
+               64.0 * (peak_bin - want_tau), last_error);
       frames++;
     end
     $fclose(fd);
+    case_spread = -1;
     check_eq({label, " frames"}, frames > 0, 1);
   endtask
 
@@ -572,13 +615,86 @@ module tb_fp;
     time_case_file("quantized", QUANT_TOL);
   endtask
 
-  // Two paths with noise, written by the weak command of the same script,
-  // timed with the register defaults
-  task automatic test_weak_first();
+  // Case file timed with the register defaults of FP_CTRL
+  task automatic time_case_file_reset(input string label, input real tol);
     live.fp_factor = 8'h40;
     live.fp_window = 7'd64;
-    time_case_file("weak first", WEAK_TOL);
+    time_case_file(label, tol);
     live.fp_factor = 8'h60;
+    live.fp_window = 7'd32;
+  endtask
+
+  // Two paths with noise, written by the weak command of the same script
+  task automatic test_weak_first();
+    time_case_file_reset("weak first", WEAK_TOL);
+  endtask
+
+  // Deeper first paths of the same command. Noise at the ADC must open the
+  // gate in every frame, so that the noise term alone decides.
+  task automatic test_deep_first();
+    live.fp_factor = 8'h40;
+    live.fp_window = 7'd64;
+    time_case_file("deep first", DEEP_TOL, AHEAD, 1'b1);
+    live.fp_factor = 8'h60;
+    live.fp_window = 7'd32;
+    check_eq("deep first frames on the first path, at least half", found_first >= 24, 1);
+  endtask
+
+  // Gate and floor at their limits, on bins without noise. A small pair at
+  // bin 200 passes only an open gate, and the pair at bin 220 lies just
+  // under or just over the pair threshold of the floor. The spread is
+  // driven directly. N_cir 14 and 56 make GATE_K * pairs a square, so that
+  // the largest closed spread meets it exactly.
+  task automatic test_gate();
+    int     pair_list   [6] = '{2, 8, 14, 30, 56, 64};
+    longint spread_list [$];
+    live.fp_window = 7'd64;
+    for (int index = 0; index < 6; index++) begin
+      int     pairs;
+      longint root;
+      pairs = pair_list[index];
+      root  = 0;
+      while ((root + 1) * (root + 1) <= GATE_K * pairs) root++;
+      spread_list = '{0, root, root + 1, 1023, 1024, 64'd1 << 24};
+      foreach (spread_list[which]) begin
+        for (int over = 0; over < 2; over++) begin
+          frame_t f;
+          longint thr;
+          int     want_bin;
+          bit     open_gate;
+          real    found;
+          string  name;
+          thr = longint'(FLOOR_STEP) * pairs;
+          for (int b = 0; b < 1024; b++) mags[b] = 0;
+          mags[200] = 100 * pairs;
+          mags[201] = 100 * pairs;
+          mags[220] = thr + (thr >> 3);
+          mags[221] = thr + (thr >> 3) + over;
+          mags[255] = 20000 * pairs;
+          mags[256] = 40000 * pairs;
+          mags[257] = 20000 * pairs;
+          open_gate   = spread_list[which] * spread_list[which] > GATE_K * pairs;
+          want_bin    = open_gate ? 200 : (over ? 220 : 256);
+          case_spread = spread_list[which];
+          f.anchor    = 64'd17179860000;
+          f.pairs     = pairs;
+          f.step_acc  = 0;
+          f.step_sum  = 0;
+          f.drift     = 0;
+          f.ant_delay = 0;
+          f.sfd_idx   = f.anchor + 2048 * 70 + 1026;
+          drive(f, 256, 1'b0, 1'b0, 1'b0);
+          found = 256.0 - real'(got.fp_offset) / 64.0;
+          name  = $sformatf("gate pairs %0d spread %0d pair %0d", pairs, spread_list[which],
+                            mags[220] + mags[221]);
+          $display("%s: gate %s, want bin %0d, found %0.2f", name, open_gate ? "open" : "shut",
+                   want_bin, found);
+          check_eq({name, " invalid"}, got.invalid, 0);
+          check_near({name, " bin"}, found, real'(want_bin), 1.0);
+        end
+      end
+    end
+    case_spread    = -1;
     live.fp_window = 7'd32;
   endtask
 
@@ -695,6 +811,9 @@ module tb_fp;
       "formula":    test_formula();
       "quantized":  test_quantized();
       "weak_first": test_weak_first();
+      "deep_first": test_deep_first();
+      "gate":       test_gate();
+      "low_level":  time_case_file_reset("low level", LOW_TOL);
       "survey": begin
         int frames;
         int snr_tenths;
