@@ -24,7 +24,20 @@ bins 0 to 127, rounded down. While it is open there is no floor. While it
 is shut the floor is --low-step * N_cir for a peak under --split * N_cir,
 and otherwise the larger of peak >> --shift and --step * N_cir (a --shift
 of 40 leaves the fraction out). N_cir is --ncir, 8 unless given, and N_rep
-is raised to N_cir + 8 where needed.
+is raised to N_cir + 8 where needed. With --grade LIMIT STEP the floor falls
+in steps as the spread rises: --step * N_cir while spread^2 <= GATE * N_cir,
+then STEP * N_cir while spread^2 <= LIMIT * N_cir, and none above the
+largest limit.
+
+The climb stops on the first bin not below the next (m[i] >= m[i+1]), as
+in the first-path description. With --climb strict it passes over equal
+bins and stops on m[i] > m[i+1] or at the peak slot. A frame then counts as
+timed on the path when the interpolated position, k - B[r] / 64 with the
+table B of rtl/fp/mub_fp_bias_gen.py, lies within 1.5 bins of tau, because
+a flat top moves k to its second bin. --timing prints the timestamp error
+of the frames on the path in 1/64 sample, and --envelope the pairs per
+estimate pair that the noise term alone would let decide, in bands of
+spread^2 / N_cir.
 
 cases      writes one line per frame: the plateau position tau of the path
            in millionths of a bin (the pulse model of the first-path
@@ -58,6 +71,7 @@ levels     runs the AGC loop of the front-end description (section 5) on the
 """
 
 import argparse
+import importlib.util
 import math
 import sys
 from pathlib import Path
@@ -67,6 +81,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from mub_model import channel, codes, rx_float  # noqa: E402
+
+BIAS_GENERATOR = Path(__file__).resolve().parents[2] / "rtl" / "fp" / "mub_fp_bias_gen.py"
 
 # ------------------------------------------------------------------------------
 # Frame
@@ -184,11 +200,47 @@ def window(mags):
     return peak_bin, ext
 
 
-def climb(ext, start):
+def climb(ext, start, strict=False):
+    """Local maximum from start. The strict climb passes over equal bins and
+    stops at the peak slot."""
     k = start
+    if strict:
+        while k < WINDOW and ext[k] <= ext[k + 1]:
+            k += 1
+        return k
     while ext[k] < ext[k + 1]:
         k += 1
     return k
+
+
+BIAS = []
+
+
+def bias_table():
+    """B of the first-path description, section 2, from its generator."""
+    if not BIAS:
+        spec = importlib.util.spec_from_file_location("mub_fp_bias_gen", BIAS_GENERATOR)
+        generator = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(generator)
+        values = [round(-generator.SCALE * generator.solve((i + 0.5) / generator.ENTRIES))
+                  for i in range(generator.ENTRIES)]
+        BIAS.extend(min(generator.SCALE, max(0, value)) for value in values)
+    return BIAS
+
+
+def timed(ext, k):
+    """Window position of the path timed at slot k, in bins, through r and B[r]."""
+    total = int(ext[k - 1]) + int(ext[k + 1])
+    r = 128 if total == 0 else (256 * int(ext[k + 1])) // total
+    return k - bias_table()[min(r, 255)] / 64.0
+
+
+def on_path(ext, k, tau, strict):
+    """The strict climb is judged by the timestamp, since a flat top moves k
+    one bin past the path's first maximum."""
+    if k is None:
+        return False
+    return abs((timed(ext, k) if strict else k) - tau) <= 1.5
 
 
 def spread(mags):
@@ -199,20 +251,30 @@ def spread(mags):
 class Rule:
     """Floor of the threshold, from the peak or gated by the spread."""
 
-    def __init__(self, shift=6, gate=None, step=0, n_cir=N_CIR, split=None, low_step=0):
+    def __init__(self, shift=6, gate=None, step=0, n_cir=N_CIR, split=None, low_step=0,
+                 strict=False, grades=()):
         self.shift = shift
         self.gate = gate
         self.step = step
         self.n_cir = n_cir
         self.split = split
         self.low_step = low_step
+        self.strict = strict
+        self.grades = sorted(grades)
 
     def is_open(self, spread_value):
-        return self.gate is not None and spread_value * spread_value > self.gate * self.n_cir
+        if self.gate is None:
+            return False
+        limit = max([self.gate] + [grade for grade, _ in self.grades])
+        return spread_value * spread_value > limit * self.n_cir
 
     def floor(self, peak, spread_value):
         if self.is_open(spread_value):
             return 0
+        if self.grades and spread_value * spread_value > self.gate * self.n_cir:
+            square = spread_value * spread_value
+            return next(step for grade, step in self.grades
+                        if square <= grade * self.n_cir) * self.n_cir
         if self.split is not None and peak < self.split * self.n_cir:
             return self.low_step * self.n_cir
         return max(int(peak) >> self.shift, self.step * self.n_cir)
@@ -233,7 +295,7 @@ def search(ext, noise, factor, fp_window, rule, spread_value=0):
     thr, pthr = thresholds(ext, noise, factor, rule, spread_value)
     for start in range(WINDOW - fp_window, WINDOW):
         if ext[start] + ext[start + 1] > pthr:
-            return climb(ext, start)
+            return climb(ext, start, as_rule(rule).strict)
     return WINDOW if ext[WINDOW] > thr else None
 
 
@@ -243,14 +305,13 @@ def first_pair(mags, tau):
     return max(int(mags[i]) + int(mags[i + 1]) for i in range(base - 2, base + 2))
 
 
-def critical_pair(mags, tau, fp_window):
+def critical_pair(mags, tau, fp_window, strict=False):
     """Largest pair ratio ahead of the path whose climb misses the path's maximum."""
     peak_bin, ext = window(mags)
     worst = 0.0
     where = 0.0
     for start in range(WINDOW - fp_window, WINDOW):
-        found = peak_bin - WINDOW + climb(ext, start)
-        if abs(found - tau) <= 1.5:
+        if on_path(ext, climb(ext, start, strict), tau - (peak_bin - WINDOW), strict):
             break
         ratio = (ext[start] + ext[start + 1]) / ext[WINDOW]
         if ratio > worst:
@@ -263,15 +324,18 @@ def critical_pair(mags, tau, fp_window):
 # Commands
 # ------------------------------------------------------------------------------
 def rule_of(args):
-    return Rule(args.shift, args.gate, args.step, args.ncir, args.split, args.low_step)
+    return Rule(args.shift, args.gate, args.step, args.ncir, args.split, args.low_step,
+                args.climb == "strict", [tuple(grade) for grade in args.grade])
 
 
 def rule_text(args):
+    climb_text = ", strict climb" if args.climb == "strict" else ""
     if args.gate is None:
-        return "at shift %d" % args.shift
+        return "at shift %d%s" % (args.shift, climb_text)
     split = "" if args.split is None else ", split %d, low step %d" % (args.split, args.low_step)
-    return "gate %d, shift %d, step %d%s, N_cir %d" % (args.gate, args.shift, args.step, split,
-                                                       args.ncir)
+    grades = "".join(", grade %d step %d" % tuple(grade) for grade in sorted(args.grade))
+    return "gate %d, shift %d, step %d%s%s, N_cir %d%s" % (args.gate, args.shift, args.step, split,
+                                                         grades, args.ncir, climb_text)
 
 
 def frame_line(mags, tau):
@@ -315,12 +379,17 @@ def survey_sidelobes(args):
     rng = np.random.default_rng(args.seed)
     rule = rule_of(args)
     worst = 0.0
+    worst_per_pair = 0.0
     hits = 0
     margin = math.inf
     missed = 0
     opened = 0
     missed_open = 0
     hidden = 0
+    errors = []
+    past = 0
+    envelope = Envelope("critical pairs over the noise term's pthr (need the floor)")
+    noise_rule = Rule(40, strict=rule.strict)
     given = list(given_frames(args.frame))
     for index in range(len(given) + args.frames):
         if index < len(given):
@@ -335,19 +404,27 @@ def survey_sidelobes(args):
         if abs(int(np.argmax(mags)) - tau) > 1.5:
             hidden += 1
             continue
-        ratio, where = critical_pair(mags, tau, args.window)
+        ratio, where = critical_pair(mags, tau, args.window, rule.strict)
         hits += ratio > 0.0
         peak_bin, ext = window(mags)
         noise = int(mags[:128].sum()) >> 7
         spread_value = spread(mags)
         opened += rule.is_open(spread_value)
+        worst_per_pair = max(worst_per_pair, ratio * ext[WINDOW] / args.ncir)
+        if args.envelope:
+            _, noise_pthr = thresholds(ext, noise, args.factor, noise_rule)
+            envelope.add(spread_value, args.ncir, ratio * ext[WINDOW], noise_pthr)
         if ratio > 0.0:
             _, pthr = thresholds(ext, noise, args.factor, rule, spread_value)
-            margin = min(margin, 20.0 * math.log10(pthr / (ratio * ext[WINDOW])))
+            margin = min(margin, 20.0 * math.log10(pthr / (ratio * ext[WINDOW])) if pthr else -math.inf)
         k = search(ext, noise, args.factor, args.window, rule, spread_value)
-        off = k is None or abs(peak_bin - WINDOW + k - tau) > 1.5
+        tau_slot = tau - (peak_bin - WINDOW)
+        off = not on_path(ext, k, tau_slot, rule.strict)
         missed += off
         missed_open += off and rule.is_open(spread_value)
+        if args.timing and not off:
+            errors.append(64.0 * (timed(ext, k) - tau_slot))
+            past += k > math.floor(tau_slot) + 1
         if ratio > worst:
             worst = ratio
             print("delay %.3f phase %.3f gain %.3f dc %+d %+d: pair %.5f of the peak at %+.2f bins"
@@ -363,6 +440,56 @@ def survey_sidelobes(args):
           "smallest margin under pthr %.2f dB, timed off the path %d%s, %s"
           % (args.frames + len(args.frame), hidden_text, hits, worst, margin, missed, opened_text,
              rule_text(args)))
+    if args.per_pair:
+        print("largest critical pair per estimate pair %.0f" % worst_per_pair)
+    if args.timing:
+        print_timing(errors, past)
+    if args.envelope:
+        envelope.print()
+
+
+ENVELOPE_EDGES = [0, 1, 128, 256, 512, 768, 1024, 1536, 2048, 2560, 3072, 3584, 4608, 8192]
+
+
+class Envelope:
+    """Pairs per estimate pair in bands of spread^2 / N_cir. A pair is counted
+    as needing the floor when the noise term alone would let it decide."""
+
+    def __init__(self, title):
+        self.title = title
+        self.bands = {}
+
+    def add(self, spread_value, n_cir, pair, noise_pthr):
+        square = spread_value * spread_value / n_cir
+        band = max(i for i, edge in enumerate(ENVELOPE_EDGES) if square >= edge)
+        entry = self.bands.setdefault(band, [0, 0, 0.0, math.inf])
+        entry[0] += 1
+        if pair > noise_pthr:
+            entry[1] += 1
+            entry[2] = max(entry[2], pair / n_cir)
+            entry[3] = min(entry[3], pair / n_cir)
+
+    def print(self):
+        print(self.title)
+        for band in sorted(self.bands):
+            frames, over, largest, smallest = self.bands[band]
+            high = ENVELOPE_EDGES[band + 1] if band + 1 < len(ENVELOPE_EDGES) else math.inf
+            print("  spread^2/N_cir %5d to %5s: frames %5d, over the noise pthr %5d,"
+                  " pair per estimate pair largest %6.0f smallest %6.0f"
+                  % (ENVELOPE_EDGES[band], "%d" % high if high < math.inf else "up", frames, over,
+                     largest if over else 0, smallest if over else 0))
+
+
+def print_timing(errors, past):
+    """Timestamp error of the frames timed on the path, in 1/64 sample."""
+    if not errors:
+        print("timestamp: no frame timed on the path")
+        return
+    values = np.abs(np.array(errors))
+    print("timestamp of %d frames on the path: largest error %.2f/64, mean %+.2f/64,"
+          " RMS %.2f/64, local maximum past the path's first maximum %d"
+          % (len(errors), values.max(), float(np.mean(errors)),
+             float(np.sqrt(np.mean(np.square(errors)))), past))
 
 
 def replay(args):
@@ -371,6 +498,8 @@ def replay(args):
     found = 0
     opened = 0
     frames = 0
+    errors = []
+    past = 0
     for line in Path(args.case).read_text().splitlines():
         if line.startswith("#"):
             continue
@@ -382,15 +511,20 @@ def replay(args):
         ext = np.array(values[4:], dtype=np.int64)
         opened += rule.is_open(spread_value)
         k = search(ext, noise, args.factor, args.window, rule, spread_value)
-        on = k is not None and abs(k - tau) <= 1.5
+        on = on_path(ext, k, tau, rule.strict)
         found += on
         frames += 1
+        if on and args.timing:
+            errors.append(64.0 * (timed(ext, k) - tau))
+            past += k > math.floor(tau) + 1
         if not on:
             print("frame %d: %s" % (frames, "no first path" if k is None else
                                      "found at %+.2f bins" % (k - tau)))
     print("%s: %d frames, %d timed on the path%s, %s"
           % (args.case, frames, found, "" if args.gate is None else ", gate open %d" % opened,
              rule_text(args)))
+    if args.timing:
+        print_timing(errors, past)
 
 
 def write_weak(args):
@@ -414,7 +548,7 @@ def write_weak(args):
 def survey_weak(args):
     ahead = args.ahead_ns / channel.SAMPLE_NS
     rule = rule_of(args)
-    closed = Rule(args.shift, 0, args.step, args.ncir, args.split, args.low_step)
+    closed = Rule(args.shift, 0, args.step, args.ncir, args.split, args.low_step, rule.strict)
     for snr in args.snr:
         for below in args.below:
             rng = np.random.default_rng(args.seed)
@@ -423,6 +557,7 @@ def survey_weak(args):
             margins = []
             found = 0
             opened = 0
+            envelope = Envelope("first pairs over the noise term's pthr (the floor must stay under)")
             for _ in range(args.frames):
                 mags, tau = weak_frame(rng, args.gain[0], args.gain[1], below, ahead, snr, args.ncir)
                 peak_bin, ext = window(mags)
@@ -434,7 +569,10 @@ def survey_weak(args):
                 margins.append(first_pair(mags, tau) / max(2 * floor + (floor >> 2), 1))
                 ratios.append(((args.factor * noise) >> 4) / floor if floor else math.inf)
                 k = search(ext, noise, args.factor, args.window, rule, spread_value)
-                found += k is not None and abs(peak_bin - WINDOW + k - tau) <= 1.5
+                found += on_path(ext, k, tau - (peak_bin - WINDOW), rule.strict)
+                if args.envelope:
+                    _, noise_pthr = thresholds(ext, noise, args.factor, Rule(40))
+                    envelope.add(spread_value, args.ncir, first_pair(mags, tau), noise_pthr)
             if args.gate is None:
                 pthr = 2.25 / 2 ** args.shift
                 over = "%.2f dB over %.4f" % (20.0 * math.log10(min(pairs) / pthr), pthr)
@@ -447,6 +585,8 @@ def survey_weak(args):
                   " first path found in %d of %d%s"
                   % (snr, below, min(pairs), over, float(np.median(ratios)), max(ratios), found,
                      args.frames, rule_part))
+            if args.envelope:
+                envelope.print()
 
 
 def survey_spread(args):
@@ -606,6 +746,19 @@ def main():
                              help="peak per estimate pair under which --low-step applies")
         command.add_argument("--low-step", type=int, default=0,
                              help="floor per estimate pair under --split")
+        command.add_argument("--climb", choices=("tie", "strict"), default="tie",
+                             help="stop on m[i] >= m[i+1] (tie) or pass over equal bins (strict)")
+        command.add_argument("--grade", type=int, nargs=2, action="append", default=[],
+                             metavar=("LIMIT", "STEP"),
+                             help="floor STEP * N_cir while GATE * N_cir < spread^2 <= LIMIT * N_cir")
+    for command in (sidelobes, replay_case):
+        command.add_argument("--timing", action="store_true",
+                             help="timestamp error of the frames on the path, through B[r]")
+    for command in (sidelobes, weak_pairs):
+        command.add_argument("--envelope", action="store_true",
+                             help="pairs per estimate pair in bands of spread^2 / N_cir")
+    sidelobes.add_argument("--per-pair", action="store_true",
+                           help="largest critical pair per estimate pair")
     for command in (sidelobes, weak_pairs, spread_survey, replay_case):
         command.add_argument("--ncir", type=int, default=N_CIR, help="estimate pairs")
     for command in (sidelobes, weak_pairs, replay_case):
