@@ -309,3 +309,64 @@ def test_fp_deep_first_path_with_gate_open():
             found[name] += offset is not None and abs(offset) <= 1.5
     assert found["mended"] == found["noise"] == 12
     assert found["old"] < 12
+
+
+def test_fp_strict_climb_passes_equal_bins():
+    ext = np.zeros(fp_cases.WINDOW + 2, dtype=np.int64)
+    ext[100:104] = (50, 50, 80, 40)
+    ext[fp_cases.WINDOW] = 900
+    assert fp_cases.climb(ext, 99) == 100
+    assert fp_cases.climb(ext, 99, strict=True) == 102
+
+
+def test_fp_strict_climb_stops_at_the_peak_slot():
+    ext = np.zeros(fp_cases.WINDOW + 2, dtype=np.int64)
+    ext[fp_cases.WINDOW - 2:] = (300, 900, 900, 900)
+    assert fp_cases.climb(ext, fp_cases.WINDOW - 3, strict=True) == fp_cases.WINDOW
+    assert fp_cases.climb(ext, fp_cases.WINDOW - 3) == fp_cases.WINDOW - 1
+
+
+def test_fp_graded_floor_shape():
+    rule = fp_cases.Rule(40, gate=1024, step=1152, n_cir=8, grades=[(3584, 512)])
+    assert rule.floor(10 ** 6, 90) == 1152 * 8
+    assert rule.floor(10 ** 6, 91) == 512 * 8
+    assert rule.floor(10 ** 6, 169) == 512 * 8
+    assert rule.floor(10 ** 6, 170) == 0
+    assert not rule.is_open(169)
+    assert rule.is_open(170)
+
+
+@pytest.mark.parametrize("strict", [False, True])
+def test_fp_timestamp_of_a_noise_free_path(strict):
+    rng = np.random.default_rng(7)
+    rule = fp_cases.Rule(40, gate=3584, step=512, strict=strict)
+    for _ in range(20):
+        delay, phase, gain, dc_shift = fp_cases.random_frame(rng, 1.16, 1.52)
+        mags, tau = fp_cases.estimate(delay, phase, gain, dc_shift)
+        peak_bin, ext = fp_cases.window(mags)
+        k = fp_cases.search(ext, int(mags[:128].sum()) >> 7, 64, 64, rule, fp_cases.spread(mags))
+        error = 64.0 * (fp_cases.timed(ext, k) - (tau - (peak_bin - fp_cases.WINDOW)))
+        assert abs(error) < 8.0
+
+
+def test_fp_graded_floor_keeps_the_tied_leading_edge():
+    rule = fp_cases.Rule(40, gate=256, step=1152, grades=[(3584, 512)])
+    mags, tau = fp_cases.estimate(0.969977, 1.828343, 1.144568, (-1, 0))
+    assert abs(search_frame(mags, tau, rule)) <= 1.5
+    mags, tau = fp_cases.estimate(*CASE_B)
+    assert abs(search_frame(mags, tau, rule)) <= 1.5
+
+
+def test_fp_graded_floor_finds_deep_first_paths_at_30_db():
+    rng = np.random.default_rng(3)
+    ahead = 10.0 / fp_cases.channel.SAMPLE_NS
+    graded = fp_cases.Rule(40, gate=256, step=1152, grades=[(3584, 512)])
+    found = {"mended": 0, "graded": 0, "noise": 0}
+    for _ in range(16):
+        mags, tau = fp_cases.weak_frame(rng, 1.16, 1.52, 34.0, ahead, 30.0)
+        for name, rule in (("mended", mended_rule()), ("graded", graded),
+                           ("noise", fp_cases.Rule(40))):
+            offset = search_frame(mags, tau, rule)
+            found[name] += offset is not None and abs(offset) <= 1.5
+    assert found["graded"] == found["noise"] == 16
+    assert found["mended"] <= 4
