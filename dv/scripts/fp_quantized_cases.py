@@ -37,7 +37,7 @@ table B of rtl/fp/mub_fp_bias_gen.py, lies within 1.5 bins of tau, because
 a flat top moves k to its second bin. --timing prints the timestamp error
 of the frames on the path in 1/64 sample, and --envelope the pairs per
 estimate pair that the noise term alone would let decide, in bands of
-spread^2 / N_cir.
+spread^2 / N_cir. weak-pairs --compare-climb runs both climbs on each frame.
 
 cases      writes one line per frame: the plateau position tau of the path
            in millionths of a bin (the pulse model of the first-path
@@ -71,6 +71,7 @@ levels     runs the AGC loop of the front-end description (section 5) on the
 """
 
 import argparse
+import copy
 import importlib.util
 import math
 import sys
@@ -424,7 +425,7 @@ def survey_sidelobes(args):
         missed_open += off and rule.is_open(spread_value)
         if args.timing and not off:
             errors.append(64.0 * (timed(ext, k) - tau_slot))
-            past += k > math.floor(tau_slot) + 1
+            past += k > math.floor(tau_slot) + 2
         if ratio > worst:
             worst = ratio
             print("delay %.3f phase %.3f gain %.3f dc %+d %+d: pair %.5f of the peak at %+.2f bins"
@@ -480,6 +481,43 @@ class Envelope:
                      largest if over else 0, smallest if over else 0))
 
 
+class ClimbComparison:
+    """Frames timed on the path under both climbs, where the strict climb moves k."""
+
+    def __init__(self):
+        self.frames = 0
+        self.moved = 0
+        self.far = 0
+        self.changes = []
+        self.errors = {False: 0.0, True: 0.0}
+
+    def add(self, ext, noise, factor, fp_window, rule, spread_value, tau_slot):
+        found = {}
+        for strict in (False, True):
+            climbing = copy.copy(rule)
+            climbing.strict = strict
+            found[strict] = search(ext, noise, factor, fp_window, climbing, spread_value)
+            if not on_path(ext, found[strict], tau_slot, strict):
+                return
+        self.frames += 1
+        for strict in (False, True):
+            error = abs(64.0 * (timed(ext, found[strict]) - tau_slot))
+            self.errors[strict] = max(self.errors[strict], error)
+        if found[True] != found[False]:
+            self.moved += 1
+            self.far += found[True] - found[False] > 1
+            change = 64.0 * (timed(ext, found[True]) - timed(ext, found[False]))
+            if abs(change) > 0.5:
+                self.changes.append(change)
+
+    def print(self):
+        largest = max((abs(change) for change in self.changes), default=0.0)
+        print("  climbs: %d frames on the path under both, k moved in %d (more than one bin in %d),"
+              " timestamp changed in %d by up to %.2f/64, largest error tie %.2f/64 strict %.2f/64"
+              % (self.frames, self.moved, self.far, len(self.changes), largest,
+                 self.errors[False], self.errors[True]))
+
+
 def print_timing(errors, past):
     """Timestamp error of the frames timed on the path, in 1/64 sample."""
     if not errors:
@@ -487,7 +525,7 @@ def print_timing(errors, past):
         return
     values = np.abs(np.array(errors))
     print("timestamp of %d frames on the path: largest error %.2f/64, mean %+.2f/64,"
-          " RMS %.2f/64, local maximum past the path's first maximum %d"
+          " RMS %.2f/64, local maximum more than a bin past the path's first %d"
           % (len(errors), values.max(), float(np.mean(errors)),
              float(np.sqrt(np.mean(np.square(errors)))), past))
 
@@ -516,7 +554,7 @@ def replay(args):
         frames += 1
         if on and args.timing:
             errors.append(64.0 * (timed(ext, k) - tau))
-            past += k > math.floor(tau) + 1
+            past += k > math.floor(tau) + 2
         if not on:
             print("frame %d: %s" % (frames, "no first path" if k is None else
                                      "found at %+.2f bins" % (k - tau)))
@@ -558,6 +596,7 @@ def survey_weak(args):
             found = 0
             opened = 0
             envelope = Envelope("first pairs over the noise term's pthr (the floor must stay under)")
+            climbs = ClimbComparison()
             for _ in range(args.frames):
                 mags, tau = weak_frame(rng, args.gain[0], args.gain[1], below, ahead, snr, args.ncir)
                 peak_bin, ext = window(mags)
@@ -573,6 +612,9 @@ def survey_weak(args):
                 if args.envelope:
                     _, noise_pthr = thresholds(ext, noise, args.factor, Rule(40))
                     envelope.add(spread_value, args.ncir, first_pair(mags, tau), noise_pthr)
+                if args.compare_climb:
+                    climbs.add(ext, noise, args.factor, args.window, rule, spread_value,
+                               tau - (peak_bin - WINDOW))
             if args.gate is None:
                 pthr = 2.25 / 2 ** args.shift
                 over = "%.2f dB over %.4f" % (20.0 * math.log10(min(pairs) / pthr), pthr)
@@ -587,6 +629,8 @@ def survey_weak(args):
                      args.frames, rule_part))
             if args.envelope:
                 envelope.print()
+            if args.compare_climb:
+                climbs.print()
 
 
 def survey_spread(args):
@@ -754,6 +798,8 @@ def main():
     for command in (sidelobes, replay_case):
         command.add_argument("--timing", action="store_true",
                              help="timestamp error of the frames on the path, through B[r]")
+    weak_pairs.add_argument("--compare-climb", action="store_true",
+                            help="frames in which the strict climb moves k, and their timestamps")
     for command in (sidelobes, weak_pairs):
         command.add_argument("--envelope", action="store_true",
                              help="pairs per estimate pair in bands of spread^2 / N_cir")
