@@ -370,3 +370,15 @@ def test_fp_graded_floor_finds_deep_first_paths_at_30_db():
             found[name] += offset is not None and abs(offset) <= 1.5
     assert found["graded"] == found["noise"] == 16
     assert found["mended"] <= 4
+
+
+def test_fp_climb_comparison_counts_a_flat_top():
+    ext = np.zeros(fp_cases.WINDOW + 2, dtype=np.int64)
+    ext[107:114] = (100, 600, 1500, 2000, 2000, 1500, 600)
+    ext[fp_cases.WINDOW - 1:] = (50000, 90000, 40000)
+    rule = fp_cases.Rule(40, gate=3584, step=128, n_cir=8)
+    climbs = fp_cases.ClimbComparison()
+    climbs.add(ext, 0, 64, 64, rule, 0, 110.5)
+    assert not rule.strict
+    assert (climbs.frames, climbs.moved, climbs.far) == (1, 1, 0)
+    assert climbs.errors[False] < 64 and climbs.errors[True] < 64
