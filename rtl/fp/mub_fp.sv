@@ -27,9 +27,11 @@ module mub_fp
   localparam int THR_W = MAG_W + 4;
   localparam int PAIR_THR_W = THR_W + 2;
 
-  // Threshold floor per estimate pair, held only while spread^2 <= GATE_K * pairs
+  // Threshold floor per estimate pair, graded on spread^2 per pair
+  localparam int GATE_LOW = 256;
   localparam int GATE_K = 3584;
   localparam int FLOOR_STEP = 1152;
+  localparam int FLOOR_MID = 512;
   localparam int GATE_SPREAD_W = ($clog2(GATE_K * NCIR_MAX + 1) + 1) / 2 + 1;
   localparam int GATE_W = 2 * GATE_SPREAD_W;
 
@@ -132,6 +134,7 @@ module mub_fp
   logic                             s1_valid_r;
   logic [     THR_W-1:0]            thr_r;
   logic [GATE_SPREAD_W-1:0]         spread_sat;
+  logic                             gate_low_r;
   logic                             gate_open_r;
   logic [     THR_W-1:0]            floor_r;
   logic [     THR_W-1:0]            thr_used;
@@ -152,18 +155,29 @@ module mub_fp
   end
 
   // Without noise at the ADC the noise term can fall under the rounding
-  // sidelobes of the path, so the floor holds the threshold over them. Noise
-  // that raises the spread over the gate limit breaks the sidelobes up, and
-  // the floor is then dropped so that it cannot hide a weak first path.
+  // sidelobes of the path, so the floor holds the threshold over them. Light
+  // noise removes the tied leading-edge pairs but leaves sidelobe pairs of up
+  // to about 1,000 per estimate pair, so a spread over the low limit takes the
+  // middle floor. Over the gate limit the floor is dropped so that it cannot
+  // hide a weak first path.
   // The gate and floor take two clocks from est_r, which holds from est.valid,
   // well ahead of the last window beat.
   assign spread_sat = (est_r.spread > MAG_W'((1 << GATE_SPREAD_W) - 1)) ? '1 :
                       GATE_SPREAD_W'(est_r.spread);
 
   always_ff @(posedge i_clk) begin
+    gate_low_r  <= GATE_W'(spread_sat) * GATE_W'(spread_sat) >
+                   GATE_W'(GATE_LOW) * GATE_W'(est_r.pairs);
     gate_open_r <= GATE_W'(spread_sat) * GATE_W'(spread_sat) >
                    GATE_W'(GATE_K) * GATE_W'(est_r.pairs);
-    floor_r     <= gate_open_r ? '0 : THR_W'(FLOOR_STEP) * THR_W'(est_r.pairs);
+
+    if (gate_open_r) begin
+      floor_r <= '0;
+    end else if (gate_low_r) begin
+      floor_r <= THR_W'(FLOOR_MID) * THR_W'(est_r.pairs);
+    end else begin
+      floor_r <= THR_W'(FLOOR_STEP) * THR_W'(est_r.pairs);
+    end
   end
 
   assign thr_used = (floor_r > thr_r) ? floor_r : thr_r;
