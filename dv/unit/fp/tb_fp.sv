@@ -10,8 +10,10 @@ module tb_fp;
   localparam int WATCHDOG = 200_000;
   localparam int SURVEY_CLOCKS = 400;
   localparam real QUANT_TOL = 8.0;
+  localparam int GATE_LOW = 256;
   localparam int GATE_K = 3584;
   localparam int FLOOR_STEP = 1152;
+  localparam int FLOOR_MID = 512;
   localparam int PAIRS = 8;
   localparam real WEAK_TOL = 8.0;
   localparam real DEEP_TOL = 16.0;
@@ -356,13 +358,15 @@ module tb_fp;
     end
   endtask
 
-  // Floor of the unit description, section 2.1, dropped when the spread
-  // opens the gate
+  // Graded floor of the unit description, section 2.1
+  function automatic longint floor_of(input longint spread_value, input longint pairs);
+    if (spread_value * spread_value > GATE_K * pairs) return 0;
+    if (spread_value * spread_value > GATE_LOW * pairs) return FLOOR_MID * pairs;
+    return FLOOR_STEP * pairs;
+  endfunction
+
   function automatic longint floor_term();
-    longint spread_value;
-    spread_value = (case_spread >= 0) ? case_spread : spread_of_bins();
-    if (spread_value * spread_value > GATE_K * PAIRS) return 0;
-    return FLOOR_STEP * PAIRS;
+    return floor_of((case_spread >= 0) ? case_spread : spread_of_bins(), PAIRS);
   endfunction
 
   // Threshold of the unit description, section 2, in whole magnitudes
@@ -558,6 +562,8 @@ module tb_fp;
   // expected instead when the rule passes none of the first path's pairs.
   // With gate_open set, every frame must drop the floor.
   int found_first;
+  int mid_frames;
+  int mid_first;
 
   task automatic time_case_file(input string label, input real tol, input real lead = 0.0,
                                 input bit gate_open = 1'b0);
@@ -577,6 +583,8 @@ module tb_fp;
     end
     frames      = 0;
     found_first = 0;
+    mid_frames  = 0;
+    mid_first   = 0;
     while ($fgets(line, fd)) begin
       int  peak_bin;
       real tau;
@@ -599,6 +607,10 @@ module tb_fp;
       want_tau = tau;
       if (lead > 0.0 && first_pair_bin(peak_bin) >= tau + 3.0) want_tau = tau + lead;
       if (want_tau == tau) found_first++;
+      if (floor_term() == FLOOR_MID * PAIRS) begin
+        mid_frames++;
+        if (want_tau == tau) mid_first++;
+      end
       time_case($sformatf("%s %0d", label, frames), want_tau, tol, 1'b1, frames % 2,
                 frames % 3 == 0);
       $display("%s %0d: path at %0.3f, noise %0d, spread %0d, floor %0d, fp_offset %0d against %0.1f, ts error %0.1f/64 sample",
@@ -640,31 +652,54 @@ module tb_fp;
     check_eq("deep first frames on the first path, at least half", found_first >= 24, 1);
   endtask
 
-  // Gate and floor at their limits, on bins without noise. A small pair at
-  // bin 200 passes only an open gate, and the pair at bin 220 lies just
-  // under or just over the pair threshold of the floor. The spread is
-  // driven directly. N_cir 14 and 56 make GATE_K * pairs a square, so that
-  // the largest closed spread meets it exactly.
-  task automatic test_gate();
-    int     pair_list   [6] = '{2, 8, 14, 30, 56, 64};
-    longint spread_list [$];
+  // First paths 34 dB under at 30 dB per sample, most with a spread between
+  // the two limits. The middle floor must pass their pairs where the full
+  // floor of a shut gate hid them.
+  task automatic test_mid_floor();
+    live.fp_factor = 8'h40;
     live.fp_window = 7'd64;
-    for (int index = 0; index < 6; index++) begin
+    time_case_file("mid floor", DEEP_TOL, AHEAD);
+    live.fp_factor = 8'h60;
+    live.fp_window = 7'd32;
+    $display("mid floor: %0d frames under the middle floor, %0d of them on the first path",
+             mid_frames, mid_first);
+    check_eq("mid floor frames under the middle floor, at least half", mid_frames >= 24, 1);
+    check_eq("mid floor frames on the first path", mid_first, mid_frames);
+  endtask
+
+  // Gate and floors at their limits, on bins without noise. The spread is
+  // driven directly, at the largest value of each compare that keeps it
+  // false and the next. A small pair at bin 200 passes only an open gate,
+  // and the pair at bin 220 lies at or one over the pair threshold of the
+  // floor that the model gives. spread^2 meets GATE_LOW * pairs exactly at 4,
+  // 16, 36 and 64 pairs and GATE_K * pairs at 14 and 56. At 18 and 42 the
+  // next square lies within pairs of GATE_K * pairs, and at 18 and 62 within
+  // pairs of GATE_LOW * pairs, so a limit one too high is caught. 63 pairs,
+  // which no estimate gives, is taken because 127^2 = GATE_LOW * 63 + 1.
+  task automatic test_gate();
+    int     pair_list   [13] = '{2, 4, 8, 14, 16, 18, 30, 36, 42, 56, 62, 63, 64};
+    longint spread_list [$];
+    int     floor_seen  [3] = '{0, 0, 0};
+    live.fp_window = 7'd64;
+    foreach (pair_list[index]) begin
       int     pairs;
-      longint root;
-      pairs = pair_list[index];
-      root  = 0;
-      while ((root + 1) * (root + 1) <= GATE_K * pairs) root++;
-      spread_list = '{0, root, root + 1, 1023, 1024, 64'd1 << 24};
+      longint low_root;
+      longint gate_root;
+      pairs     = pair_list[index];
+      low_root  = 0;
+      gate_root = 0;
+      while ((low_root + 1) * (low_root + 1) <= GATE_LOW * pairs) low_root++;
+      while ((gate_root + 1) * (gate_root + 1) <= GATE_K * pairs) gate_root++;
+      spread_list = '{0, low_root, low_root + 1, gate_root, gate_root + 1, 1023, 1024,
+                      64'd1 << 24};
       foreach (spread_list[which]) begin
         for (int over = 0; over < 2; over++) begin
           frame_t f;
           longint thr;
           int     want_bin;
-          bit     open_gate;
           real    found;
           string  name;
-          thr = longint'(FLOOR_STEP) * pairs;
+          thr = floor_of(spread_list[which], pairs);
           for (int b = 0; b < 1024; b++) mags[b] = 0;
           mags[200] = 100 * pairs;
           mags[201] = 100 * pairs;
@@ -673,8 +708,7 @@ module tb_fp;
           mags[255] = 20000 * pairs;
           mags[256] = 40000 * pairs;
           mags[257] = 20000 * pairs;
-          open_gate   = spread_list[which] * spread_list[which] > GATE_K * pairs;
-          want_bin    = open_gate ? 200 : (over ? 220 : 256);
+          want_bin    = (thr == 0) ? 200 : (over ? 220 : 256);
           case_spread = spread_list[which];
           f.anchor    = 64'd17179860000;
           f.pairs     = pairs;
@@ -687,15 +721,19 @@ module tb_fp;
           found = 256.0 - real'(got.fp_offset) / 64.0;
           name  = $sformatf("gate pairs %0d spread %0d pair %0d", pairs, spread_list[which],
                             mags[220] + mags[221]);
-          $display("%s: gate %s, want bin %0d, found %0.2f", name, open_gate ? "open" : "shut",
+          $display("%s: floor %0d per pair, want bin %0d, found %0.2f", name, thr / pairs,
                    want_bin, found);
           check_eq({name, " invalid"}, got.invalid, 0);
           check_near({name, " bin"}, found, real'(want_bin), 1.0);
+          floor_seen[(thr == 0) ? 0 : ((thr == FLOOR_MID * pairs) ? 1 : 2)]++;
         end
       end
     end
     case_spread    = -1;
     live.fp_window = 7'd32;
+    check_eq("gate cases with the gate open", floor_seen[0] > 0, 1);
+    check_eq("gate cases under the middle floor", floor_seen[1] > 0, 1);
+    check_eq("gate cases under the full floor", floor_seen[2] > 0, 1);
   endtask
 
   // ===========================================================================
@@ -813,6 +851,7 @@ module tb_fp;
       "weak_first": test_weak_first();
       "deep_first": test_deep_first();
       "gate":       test_gate();
+      "mid_floor":  test_mid_floor();
       "low_level":  time_case_file_reset("low level", LOW_TOL);
       "survey": begin
         int frames;
