@@ -220,7 +220,8 @@ def test_gen_tx_vectors_flags_dac_floor(tmp_path):
 # ------------------------------------------------------------------------------
 # fp_quantized_cases
 # ------------------------------------------------------------------------------
-@pytest.mark.parametrize("case", ["fp_quantized", "fp_weak_first", "fp_deep_first", "fp_low_level"])
+@pytest.mark.parametrize("case", ["fp_quantized", "fp_weak_first", "fp_deep_first", "fp_low_level",
+                                  "fp_mid_floor"])
 def test_fp_case_file_matches_its_generator(tmp_path, case):
     committed = SCRIPTS.parent / "tests" / "cases" / case / "frames.txt"
     header = committed.read_text().splitlines()[0]
