@@ -402,21 +402,19 @@ DET_THRESHOLD is the detection threshold relative to the mean detection
 metric of noise alone, FP_FACTOR the first-path threshold relative to the
 noise floor of the channel estimate, and AGC_TARGET the mean of
 re^2 + im^2 per ADC sample that the AGC aims at. The first-path threshold
-is held at a floor while the estimate shows too little noise at the ADC
-to break up the rounding of a path, which keeps the rounding sidelobes of
-a noise-free path from being taken for its first path. The floor follows
-the spread of the estimate, the mean difference between the magnitudes
-of adjacent bins among its first 128 (both in the magnitude units of the
+is held at a floor while the estimate shows too little noise at the ADC to
+break up the rounding of a path, which keeps the rounding sidelobes of a
+noise-free path from being taken for its first path. The floor follows the
+spread of the estimate, the mean difference between the magnitudes of
+adjacent bins among its first 128 (both in the magnitude units of the
 channel-estimate unit description, section 4): 1,152 per estimate pair
-while the
-square of the spread is at most 256 times the pairs, 512 per estimate
-pair while it is at most 3,584 times the pairs, and none above, where
-the threshold is FP_FACTOR times the noise floor alone (the first-path
-unit description, section 2.1). The live registers reach
-o_live in the clock after the write and may be written at any time.
-AOA_CFG and AOA_CAL reach the AoA unit in the same way. With AGC_ENABLE
-clear, o_gain takes GAIN_MANUAL two clocks after the access clock of the
-write.
+while the square of the spread is at most 256 times the pairs, 512 per
+estimate pair while it is at most 3,584 times the pairs, and none above,
+where the threshold is FP_FACTOR times the noise floor alone (the
+first-path unit description, section 2.1). The live registers reach o_live
+in the clock after the write and may be written at any time. AOA_CFG and
+AOA_CAL reach the AoA unit in the same way. With AGC_ENABLE clear, o_gain
+takes GAIN_MANUAL two clocks after the access clock of the write.
 
 5.3 Device time
 ---------------
