@@ -286,7 +286,7 @@ def as_rule(rule):
 
 
 def thresholds(ext, noise, factor, rule, spread_value=0):
-    """thr and pthr of the search, factor in 1/16; rule is a Rule or PEAK_THR_SHIFT."""
+    """thr and pthr of the search, factor in 1/16; rule is a Rule or a floor shift from the peak."""
     thr = max((factor * noise) >> 4, as_rule(rule).floor(ext[WINDOW], spread_value))
     return thr, 2 * thr + (thr >> 2)
 
@@ -783,7 +783,7 @@ def main():
     for command in (sidelobes, weak_pairs, replay_case):
         command.add_argument("--window", type=int, default=64)
         command.add_argument("--factor", type=int, default=64, help="fp_factor in 1/16")
-        command.add_argument("--shift", type=int, default=6, help="PEAK_THR_SHIFT")
+        command.add_argument("--shift", type=int, default=6, help="floor as the peak over 2^SHIFT, 40 for none")
         command.add_argument("--step", type=int, default=0,
                              help="floor per estimate pair, with --gate")
         command.add_argument("--split", type=int, default=None,
