@@ -48,22 +48,27 @@ single-path frame without a flag.
 
 The targets of the requirements and the measured figures are given in the
 following table, each on the commit named in its row and on an earlier
-commit. The present RTL is that of commit 97aa6cc (rtl/ tree 6a25447). It
-differs from the RTL of commit 80cc7e8 only in the first-path threshold
-floor, which is the estimate's peak magnitude over 64 instead of over 16.
-The three timestamp targets were run on 97aa6cc and the other targets were
-not. The BER rows give the Eb/N0 that the RTL needs at a BER of 1e-3
-beyond the floating-point receiver's, both decoding the same frames
-(section 4). The row at fixed clock offsets gives the largest of the three
-pairs' RMS errors (section 3.3).
+commit. The present RTL is that of commit fcbba00 (rtl/ tree 9fee9b2, the
+tree of commit 5524570). It differs from the RTL of commit 97aa6cc in
+three units. The acquisition search acts on a detected sample in the clock
+after its candidate window closes and in the clock of a failed
+confirmation (acquisition unit description, section 3). The channel
+estimate gives the spread of its noise bins, and the first-path threshold
+floor of a 64th of the peak is replaced by a floor graded on that spread
+(first-path unit description, section 2.1). The three timestamp targets
+were run on fcbba00 and the other targets were not. The BER rows give the
+Eb/N0 that the RTL needs at a BER of 1e-3 beyond the floating-point
+receiver's, both decoding the same frames (section 4). The row at fixed
+clock offsets gives the largest of the three pairs' RMS errors (section
+3.3).
 
 ===========================  =======  ==========  =======  ==========  =======  ===================  ======  ===
 Target                       Limit    Measured    Commit   Earlier     Earlier  Make target          Frames  Met
                                                                        commit
 ===========================  =======  ==========  =======  ==========  =======  ===================  ======  ===
-Timestamp RMS, one path      100 ps   47.1 ps     97aa6cc  47.1 ps     80cc7e8  target-ts            300     yes
-Timestamp p95, multipath     300 ps   206.0 ps    97aa6cc  206.0 ps    80cc7e8  target-ts-multipath  300     yes
-Timestamp RMS, fixed ppm     100 ps   52.1 ps     97aa6cc  52.1 ps     80cc7e8  target-ts-offset     299     no
+Timestamp RMS, one path      100 ps   47.1 ps     fcbba00  47.1 ps     97aa6cc  target-ts            300     yes
+Timestamp p95, multipath     300 ps   206.0 ps    fcbba00  206.0 ps    97aa6cc  target-ts-multipath  300     yes
+Timestamp RMS, fixed ppm     100 ps   52.1 ps     fcbba00  52.1 ps     97aa6cc  target-ts-offset     299     no
 BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB     80cc7e8  0.05 dB     2f53331  target-ber           288     yes
 BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB     80cc7e8  0.08 dB     2f53331  target-ber           288     yes
 BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB     80cc7e8  0.14 dB     2f53331  target-ber-offset    128     yes
@@ -72,18 +77,21 @@ BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB     80cc7e8  0.14 dB     2f53331  
 Frames after random commits  1,000    1,008 good  80cc7e8  1,008 good  16b4fbf  target-reconfig      1,008   yes
 ===========================  =======  ==========  =======  ==========  =======  ===================  ======  ===
 
-On 97aa6cc make target-ts, target-ts-multipath and target-ts-offset gave
-the true and reported times of 80cc7e8 for every one of their 899
-delivered frames, and the same runs failed. The floor set the first-path
-threshold in none of their frames on either commit, because at -15 dB per
-sample the noise term lies above both floors (section 3.4). make target-ts
-passed. make target-ts-multipath met its limit but ends with two failed
-runs, because two of its frames carry a SHORT_EST flag (seed 2006, frame
-9, and seed 2021, frame 8, section 3.2). make target-ts-offset fails,
-because frame 1 of seed 4008 at 0, 0 ppm left no packet, so that pair is
-scored on 99 frames where 100 are required, although every pair's RMS
-error lies under the limit (section 3.3). The three targets were run one
-at a time with 3 simulations in parallel (TARGET_JOBS=3).
+On fcbba00 make target-ts, target-ts-multipath and target-ts-offset gave
+the true and reported times of 97aa6cc for every one of their 899
+delivered frames, and the same runs failed. The run logs of the two
+commits match line for line, simulation times and flags included. At -15
+dB per sample the spread of the noise bins opened the gate of the
+first-path floor in every search, so no floor set the threshold (section
+3.4). On 97aa6cc these targets had given the true and reported times of
+80cc7e8. make target-ts passed. make target-ts-multipath met its limit but
+ends with two failed runs, because two of its frames carry a SHORT_EST
+flag (seed 2006, frame 9, and seed 2021, frame 8, section 3.2). make
+target-ts-offset fails, because frame 1 of seed 4008 at 0, 0 ppm left no
+packet, so that pair is scored on 99 frames where 100 are required,
+although every pair's RMS error lies under the limit (section 3.3). The
+three targets were run one at a time with 3 simulations in parallel
+(TARGET_JOBS=3).
 
 On 80cc7e8 every figure of the table came out digit for digit as on the
 commit before it (16b4fbf for the timestamp and reconfiguration rows,
@@ -98,31 +106,32 @@ target-ber-offset and target-reconfig passed, and make target-ts-multipath
 and target-ts-offset failed on the runs that failed on 8d8f56f and
 16b4fbf.
 
-The runs on 80cc7e8 were made on 2026-12-21, one make target at a time,
-with 3 simulations in parallel (TARGET_JOBS=3, BER_JOBS=3,
-RECONFIG_JOBS=3, AOA_JOBS=3) on a machine shared with other runs. They
-are given in the following table.
+The runs on fcbba00 were made on 2026-12-22 and those on 80cc7e8 on
+2026-12-21, one make target at a time, with 3 simulations in parallel
+(TARGET_JOBS=3, BER_JOBS=3, RECONFIG_JOBS=3, AOA_JOBS=3) on a machine
+shared with other runs. They are given in the following table.
 
-===================  ==============  =========  ===========  ==========================
-Make target          UTC             Wall time  Runs passed  Runs failed
-===================  ==============  =========  ===========  ==========================
-target-ts            14:55 to 15:01  5.3 min    30 of 30     none
-target-ts-multipath  15:01 to 15:05  4.4 min    28 of 30     seeds 2006 and 2021,
-                                                             SHORT_EST
-target-ts-offset     15:05 to 15:10  5.1 min    29 of 30     seed 4008 at 0, 0 ppm,
-                                                             no packet for frame 1
-target-reconfig      15:10 to 15:19  9.2 min    12 of 12     none
-target-ber-offset    15:19 to 15:45  25.8 min   52 of 52     none
-target-ber           15:45 to 16:21  36.1 min   72 of 72     none
-target-sts           16:21 to 16:32  10.4 min   70 of 70     none
-target-aoa           16:32 to 16:37  5.0 min    32 of 32     none
-===================  ==============  =========  ===========  ==========================
+===================  =======  ==============  =========  ===========  ==========================
+Make target          Commit   UTC             Wall time  Runs passed  Runs failed
+===================  =======  ==============  =========  ===========  ==========================
+target-ts            fcbba00  00:16 to 00:18  1.8 min    30 of 30     none
+target-ts-multipath  fcbba00  00:18 to 00:20  1.9 min    28 of 30     seeds 2006 and 2021,
+                                                                      SHORT_EST
+target-ts-offset     fcbba00  00:20 to 00:22  2.0 min    29 of 30     seed 4008 at 0, 0 ppm,
+                                                                      no packet for frame 1
+target-reconfig      80cc7e8  15:10 to 15:19  9.2 min    12 of 12     none
+target-ber-offset    80cc7e8  15:19 to 15:45  25.8 min   52 of 52     none
+target-ber           80cc7e8  15:45 to 16:21  36.1 min   72 of 72     none
+target-sts           80cc7e8  16:21 to 16:32  10.4 min   70 of 70     none
+target-aoa           80cc7e8  16:32 to 16:37  5.0 min    32 of 32     none
+===================  =======  ==============  =========  ===========  ==========================
 
 make target-ber, target-ber-offset, target-reconfig, target-sts and
-target-aoa were not run on 97aa6cc, so sections 4, 6, 7 and 8 give the
-figures of 80cc7e8. make target-rate5, target-rate5-fe and
-target-rate5-model were run on neither commit, so section 5 gives the
-figures of commits 2f53331 and e2d3fb5.
+target-aoa were run on neither 97aa6cc nor fcbba00, so sections 4, 6, 7
+and 8 give the figures of 80cc7e8, and the effect of the acquisition
+change of fcbba00 on them was not measured. make target-rate5,
+target-rate5-fe and target-rate5-model were run on none of these commits,
+so section 5 gives the figures of commits 2f53331 and e2d3fb5.
 
 The timestamp figures of 8d8f56f were measured on 2026-12-21 from 03:04 to
 03:12 UTC on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that
@@ -193,25 +202,26 @@ Scoring                   dv/scripts/ts_score.py --check rms --frames 300
 
 The results are given in the following table, on the release RTL
 (commits 5ede85d and 82e2a46, runs made 2 in parallel), on commit 8d8f56f
-(3 in parallel, with the same figures on 16b4fbf), on commit 80cc7e8 and
-on the present RTL of commit 97aa6cc (both 3 in parallel). The run on
-80cc7e8 was made on 2026-12-21 from 14:55 to 15:01 UTC. On every commit
+(3 in parallel, with the same figures on 16b4fbf), on commits 80cc7e8
+and 97aa6cc and on the present RTL of commit fcbba00 (all 3 in parallel).
+The run on 80cc7e8 was made on 2026-12-21 from 14:55 to 15:01 UTC. On
+every commit
 all 300 frames were delivered with a valid timestamp and every run
 passed.
 
-================  ==========  ==========  ==========
-Commit            Mean        RMS         p95
-================  ==========  ==========  ==========
-5ede85d, 82e2a46  -1.7 ps     46.3 ps     93.9 ps
-8d8f56f           -0.7 ps     47.1 ps     88.9 ps
-80cc7e8, 97aa6cc  -0.7 ps     47.1 ps     88.9 ps
-================  ==========  ==========  ==========
+=========================  ==========  ==========  ==========
+Commit                     Mean        RMS         p95
+=========================  ==========  ==========  ==========
+5ede85d, 82e2a46           -1.7 ps     46.3 ps     93.9 ps
+8d8f56f                    -0.7 ps     47.1 ps     88.9 ps
+80cc7e8, 97aa6cc, fcbba00  -0.7 ps     47.1 ps     88.9 ps
+=========================  ==========  ==========  ==========
 
 On 80cc7e8 the mean, RMS and p95 are those of 8d8f56f to the digit, so
 no figure of target-ts moved. The timestamps of these two commits were
 not compared frame by frame. On 97aa6cc every one of the 300 frames gave
-the true and reported times of the RTL of 80cc7e8, compared frame by
-frame (section 3.4).
+the true and reported times of the RTL of 80cc7e8, and on fcbba00 those
+of 97aa6cc, compared frame by frame (section 3.4).
 
 The error is mostly noise. Its mean at fixed clock offsets is given in
 section 3.3.
@@ -225,17 +235,17 @@ each with a random phase and together of unit power. The -15 dB per-sample
 SNR refers to the total received power. The 300 frames are 30 runs of 10
 (seeds 2001 to 2030), scored with ts_score.py --check p95 --frames 300.
 They were run one at a time on the release RTL and 3 in parallel on
-8d8f56f, on 80cc7e8 and on the present RTL of commit 97aa6cc. The run on
-80cc7e8 was made on 2026-12-21 from 15:01 to 15:05 UTC. The results are
-given in the following table.
+8d8f56f, on 80cc7e8, on 97aa6cc and on the present RTL of commit fcbba00.
+The run on 80cc7e8 was made on 2026-12-21 from 15:01 to 15:05 UTC. The
+results are given in the following table.
 
-================  ==========  ==========  ==========  ==================
-Commit            Mean        RMS         p95         Largest error
-================  ==========  ==========  ==========  ==================
-5ede85d, 82e2a46  -2.0 ps     99.9 ps     210.5 ps    354.7 ps
-8d8f56f           +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
-80cc7e8, 97aa6cc  +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
-================  ==========  ==========  ==========  ==================
+=========================  ==========  ==========  ==========  ==================
+Commit                     Mean        RMS         p95         Largest error
+=========================  ==========  ==========  ==========  ==================
+5ede85d, 82e2a46           -2.0 ps     99.9 ps     210.5 ps    354.7 ps
+8d8f56f                    +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
+80cc7e8, 97aa6cc, fcbba00  +4.0 ps     102.2 ps    206.0 ps    -398.6 ps
+=========================  ==========  ==========  ==========  ==================
 
 Every frame was delivered and timed on its first path, on every commit. A
 frame timed on the strongest path would be about 10 ns late, and the
@@ -253,8 +263,10 @@ target-ts-multipath still ends with two failed runs, while its p95 of
 206.0 ps meets the limit. Every figure of the table is that of 8d8f56f,
 and the largest error is again that of seed 2018, frame 6. On 97aa6cc
 every one of the 300 frames gave the true and reported times of the RTL
-of 80cc7e8 (section 3.4), and the same two runs failed on the same two
-frames with the same flag.
+of 80cc7e8, and on fcbba00 those of 97aa6cc (section 3.4), and the same
+two runs failed on the same two frames with the same flag. The change of
+the acquisition search on fcbba00 left the run logs of both seeds as they
+were on 97aa6cc.
 
 The SHORT_EST flag comes from the estimate, which the first-path unit does
 not drive, and the same seeds ran without it on commit 69a2849 (mean
@@ -275,31 +287,31 @@ channel and noise sequences. Each pair is scored alone with ts_score.py
 --check rms --frames 100, which also prints the standard error of the
 mean. The results are given in the following table, on commit 69a2849
 (the first-path unit before the changes below), on commit 5ede85d, on
-commit 8d8f56f, on commit 80cc7e8 and on the present RTL of commit
-97aa6cc. The runs were made 2 in parallel, and 3 in parallel on 8d8f56f,
-80cc7e8 and 97aa6cc. The run on 80cc7e8 was made on 2026-12-21 from 15:05
+commit 8d8f56f, on commits 80cc7e8 and 97aa6cc and on the present RTL of
+commit fcbba00. The runs were made 2 in parallel, and 3 in parallel on
+8d8f56f, 80cc7e8, 97aa6cc and fcbba00. The run on 80cc7e8 was made on 2026-12-21 from 15:05
 to 15:10 UTC.
 
-============  ================  =================  ========  ========  ===========================
-A, B (ppm)    Commit            Mean (standard     RMS       p95       Runs failed
-                                error)
-============  ================  =================  ========  ========  ===========================
--20, +20      69a2849           -20.3 (6.0) ps     63.3 ps   127.4 ps  none
-0, 0          69a2849           +3.5 (4.5) ps      45.1 ps   80.9 ps   none
-+20, -20      69a2849           +10,296 ps         102.8 ns  122.1 ps  seed 4004, SHORT_EST
--20, +20      5ede85d           +6.9 (4.9) ps      49.1 ps   102.5 ps  none
-0, 0          5ede85d           +4.9 (4.1) ps      40.6 ps   74.1 ps   none
-+20, -20      5ede85d           -2.9 (5.2) ps      51.6 ps   96.8 ps   seeds 4005 and 4007,
-                                                                       SHORT_EST
--20, +20      8d8f56f           +9.2 (4.5) ps      45.8 ps   87.2 ps   none
-0, 0          8d8f56f           +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
-                                                                       frame 1 (99 frames)
-+20, -20      8d8f56f           -1.5 (5.2) ps      52.1 ps   99.6 ps   none
--20, +20      80cc7e8, 97aa6cc  +9.2 (4.5) ps      45.8 ps   87.2 ps   none
-0, 0          80cc7e8, 97aa6cc  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
-                                                                       frame 1 (99 frames)
-+20, -20      80cc7e8, 97aa6cc  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
-============  ================  =================  ========  ========  ===========================
+============  =========================  =================  ========  ========  ===========================
+A, B (ppm)    Commit                     Mean (standard     RMS       p95       Runs failed
+                                         error)
+============  =========================  =================  ========  ========  ===========================
+-20, +20      69a2849                    -20.3 (6.0) ps     63.3 ps   127.4 ps  none
+0, 0          69a2849                    +3.5 (4.5) ps      45.1 ps   80.9 ps   none
++20, -20      69a2849                    +10,296 ps         102.8 ns  122.1 ps  seed 4004, SHORT_EST
+-20, +20      5ede85d                    +6.9 (4.9) ps      49.1 ps   102.5 ps  none
+0, 0          5ede85d                    +4.9 (4.1) ps      40.6 ps   74.1 ps   none
++20, -20      5ede85d                    -2.9 (5.2) ps      51.6 ps   96.8 ps   seeds 4005 and 4007,
+                                                                                SHORT_EST
+-20, +20      8d8f56f                    +9.2 (4.5) ps      45.8 ps   87.2 ps   none
+0, 0          8d8f56f                    +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
+                                                                                frame 1 (99 frames)
++20, -20      8d8f56f                    -1.5 (5.2) ps      52.1 ps   99.6 ps   none
+-20, +20      80cc7e8, 97aa6cc, fcbba00  +9.2 (4.5) ps      45.8 ps   87.2 ps   none
+0, 0          80cc7e8, 97aa6cc, fcbba00  +3.4 (4.5) ps      45.0 ps   95.2 ps   seed 4008, no packet for
+                                                                                frame 1 (99 frames)
++20, -20      80cc7e8, 97aa6cc, fcbba00  -1.5 (5.2) ps      52.1 ps   99.6 ps   none
+============  =========================  =================  ========  ========  ===========================
 
 On 69a2849 one frame at +20, -20 ppm (seed 4010, frame 5) was timed about
 half a pair late, because acquisition had confirmed the a correlator's
@@ -309,24 +321,24 @@ it the other 99 frames gave +11.7 (5.8) ps, an RMS of 59.0 ps and a p95 of
 both commits because of the SHORT_EST runs, and their frames are scored.
 
 On 69a2849 the mean moved by 32 ps between the outer pairs (without the
-late frame), against a standard error of the difference of about 8 ps.
-Two causes were found. The timestamp applied the drift from the mean
-correlation peak of the estimate, while the path is seen at the mean time of each segment's
-chips, a fixed 511 samples of B's clock earlier. That put the timestamp
-511 d samples early at a clock offset d of B against A, -20 ps at
-+40 ppm. The path also moves by about 0.65 sample during the 8-pair
-estimate at 40 ppm, and in most frames the estimate unit steps a bin
-before the last group. The bias table, made for a path that stays put,
-reads this uneven spread with a mean error of about 10 ps in the
-direction of the drift and an error that depends on the sample fraction.
-Commit 5ede85d takes the drift from the mean chip time and adds a
-correction from a second table generated from the same pulse model
-(first-path unit description, section 3). The run on commit 4ad33c8 with
-the first-path files of 5ede85d isolates that change, because it gave the
-same 100 frames at 0, 0 ppm as 69a2849. Its means were -0.5 (4.9),
-+3.5 (4.5) and -1.1 (5.3) ps (99 frames, without the late frame above),
-with RMS errors of 48.8, 45.1 and 52.5 ps. The RMS at the outer pairs
-stays 4 to 11 ps over that at 0 ppm in these runs.
+late frame), against a standard error of the difference of about 8 ps. Two
+causes were found. The timestamp applied the drift from the mean
+correlation peak of the estimate, while the path is seen at the mean time
+of each segment's chips, a fixed 511 samples of B's clock earlier. That
+put the timestamp 511 d samples early at a clock offset d of B against A,
+-20 ps at +40 ppm. The path also moves by about 0.65 sample during the
+8-pair estimate at 40 ppm, and in most frames the estimate unit steps a
+bin before the last group. The bias table, made for a path that stays put,
+reads this uneven spread with a mean error of about 10 ps in the direction
+of the drift and an error that depends on the sample fraction. Commit
+5ede85d takes the drift from the mean chip time and adds a correction from
+a second table generated from the same pulse model (first-path unit
+description, section 3). The run on commit 4ad33c8 with the first-path
+files of 5ede85d isolates that change, because it gave the same 100 frames
+at 0, 0 ppm as 69a2849. Its means were -0.5 (4.9), +3.5 (4.5) and -1.1
+(5.3) ps (99 frames, without the late frame above), with RMS errors of
+48.8, 45.1 and 52.5 ps. The RMS at the outer pairs stays 4 to 11 ps over
+that at 0 ppm in these runs.
 
 On commit 82e2a46, the RTL at the freeze, the outer pairs gave the same
 figures as on 5ede85d, with the same two SHORT_EST runs. At 0, 0 ppm one
@@ -353,26 +365,52 @@ pairs pass and the largest RMS error of the three is 52.1 ps. No frame
 carried SHORT_EST.
 
 On 97aa6cc every one of the 299 delivered frames gave the true and
-reported times of the RTL of 80cc7e8 (section 3.4), and the same frame
-left no packet with the same state and RX counts. make target-ts-offset
-therefore still fails at 0, 0 ppm on 99 frames where 100 are required.
+reported times of the RTL of 80cc7e8, and on fcbba00 those of 97aa6cc
+(section 3.4). On both commits the same frame left no packet with the
+same state and RX counts, so make target-ts-offset still fails at
+0, 0 ppm on 99 frames where 100 are required.
 
-3.4 Threshold floor from the peak
----------------------------------
+3.4 First-path threshold floor
+------------------------------
 
-The first-path threshold is the larger of a noise term and a floor from
-the estimate's peak magnitude (first-path unit description, section 2).
-On 97aa6cc the floor is the peak over 64, and on 80cc7e8 it was the peak
-over 16. A lower floor can change a frame's first path only where the
-floor of one of the two commits lies above the noise term.
+The first-path threshold is the larger of a noise term and a floor
+(first-path unit description, section 2). On fcbba00 the floor is graded
+on the spread of the estimate's noise bins (section 2.1 of that
+description). On 97aa6cc it was the peak magnitude over 64, and on
+80cc7e8 the peak over 16. A change of the floor can change a frame's first
+path only where the floor of one of the commits lies above the noise term.
 
-To find such frames, the three make targets were run again on a copy of
-the tree outside the repository, with the floor of 80cc7e8 and a print of
-both terms at every search of B's first-path unit. Its rtl/ tree was that
-of 80cc7e8 apart from comments and the print. The copy gave every figure
-and failed run of sections 3.1 to 3.3, and its run logs were compared with
-those of 97aa6cc frame by frame. The results are given in the following
-table.
+On fcbba00 the three make targets were run again on a copy of the tree
+outside the repository, with a print of the spread, the gate, the floor
+and the noise term at every search of B's first-path unit. Its rtl/ tree
+was that of fcbba00 apart from the print, and it gave the true and
+reported times of fcbba00 for every frame. The results are given in the
+following table, where n is the number of estimate pairs.
+
+===================  ========  ================  =========  ==================
+Make target          Searches  Spread            Gate open  Noise term over
+                                                            1,152 n
+===================  ========  ================  =========  ==================
+target-ts            300       1,557 to 2,578    300        1.25 or more
+target-ts-multipath  300       1,444 to 2,655    300        1.30 or more
+target-ts-offset     300       1,454 to 2,511    300        1.24 or more
+===================  ========  ================  =========  ==================
+
+Every search had 8 estimate pairs, except the two SHORT_EST frames of
+section 3.2 with 6. The gate opens at a spread of 170 at 8 pairs (spread^2
+over 3,584 n), and every spread was also over 1,023, where the squarer of
+the gate saturates. The floor was therefore 0 and the noise term set the
+threshold in all 900 searches, the lost frame of seed 4008 included. A
+shut gate would not have changed these frames either, because the noise
+term lay at least 1.24 times over the highest floor step of 1,152 n. These
+targets therefore do not exercise the graded floor or its gate.
+
+The floor of 97aa6cc was compared with that of 80cc7e8 in the same way,
+on a copy of the tree with the floor of 80cc7e8 and a print of both terms
+at every search. Its rtl/ tree was that of 80cc7e8 apart from comments
+and the print. The copy gave every figure and failed run of sections 3.1
+to 3.3, and its run logs were compared with those of 97aa6cc frame by
+frame. The results are given in the following table.
 
 ===================  ========  ==============  ===================  ============
 Make target          Searches  Noise term      Noise term over the  Frames with
@@ -1081,20 +1119,20 @@ check found in every frame.
 The following are open for the measured targets.
 
 * make target-ts-multipath reports two failed runs on the present RTL
-  (commit 97aa6cc), as on 80cc7e8, 16b4fbf and 8d8f56f, because two of its
-  300 frames (seed 2006, frame 9, and seed 2021, frame 8, with B at -18
-  and -17 ppm) carry a SHORT_EST flag from the estimate (section 3.2). The
-  timestamps of these frames are valid and scored. On the release RTL
-  three of its frames and two frames of make target-ts-offset at +20,
-  -20 ppm carried the flag.
-* make target-ts-offset fails on the present RTL (commit 97aa6cc), as on
-  80cc7e8, 16b4fbf and 8d8f56f, because one frame of 100 at 0, 0 ppm (seed
-  4008, frame 1) left no packet after B acquired its preamble and found no
-  SFD (section 3.3). The same frame was lost on commit 82e2a46. The RMS
-  error of every pair is under the limit.
-* The timestamp targets run at -15 dB per sample only, where the noise
-  term sets the first-path threshold in every frame, so none of them
-  measures the threshold floor from the peak (section 3.4).
+  (commit fcbba00), as on 97aa6cc, 80cc7e8, 16b4fbf and 8d8f56f, because
+  two of its 300 frames (seed 2006, frame 9, and seed 2021, frame 8, with
+  B at -18 and -17 ppm) carry a SHORT_EST flag from the estimate (section
+  3.2). The timestamps of these frames are valid and scored. On the
+  release RTL three of its frames and two frames of make target-ts-offset
+  at +20, -20 ppm carried the flag.
+* make target-ts-offset fails on the present RTL (commit fcbba00), as on
+  97aa6cc, 80cc7e8, 16b4fbf and 8d8f56f, because one frame of 100 at 0, 0
+  ppm (seed 4008, frame 1) left no packet after B acquired its preamble
+  and found no SFD (section 3.3). The same frame was lost on commit
+  82e2a46. The RMS error of every pair is under the limit.
+* The timestamp targets run at -15 dB per sample only, where the spread
+  of the noise bins opens the gate of the first-path floor in every
+  search, so none of them measures the graded floor (section 3.4).
 * The first-path spread correction covers a spread of up to 1.5 samples
   with at most one bin step in the estimate (first-path unit
   description, section 5). Frames with more steps, such as N_cir 64 at
