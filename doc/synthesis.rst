@@ -126,20 +126,10 @@ error of the synthesis run.
 5 Results
 =========
 
-The rows of mub_top and mub_fp are measured on commit 97aa6cc (RTL tree
-6a25447), the present RTL, on a shared machine. The row of mub_top is
-measured by make synth with two synthesis threads, and that of mub_fp by
-make synth-fp with one. The rows of mub_host, mub_acq, mub_rake and
-mub_aoa are those of make synth-UNIT on commit ad0b120 (RTL tree
-a81d93f), whose RTL differs from the present one only in mub_fp. The
-rows of mub_rx and mub_sts are those of make synth-UNIT on commit
-e3fdda0, and the rows of mub_tx, mub_fe and mub_cir those of make
-synth-units on commit 353e408. The RTL of these five units and the
-package did not change since, apart from the configuration port of
-mub_tx, mub_fe and mub_cir, which grew by one bit with the AoA mode. The
-layout synthesized those three again on commit e3fdda0 with the same
-script, with the same registers and cells that differ by up to 1.8%
-(Mirabilite-UWB layout and sign-off, section 4).
+Every row is measured on commit fcbba00 (RTL tree 9fee9b2), the present
+RTL, on a shared machine. The row of mub_top is measured by make synth
+and the rows of the units by make synth-units, both with two synthesis
+threads.
 
 Setup slack is the synthesis tool's static timing of the netlist at the slow
 corner, with wire loads estimated from the area and an ideal clock. Hold
@@ -151,69 +141,83 @@ given in the following table.
 Block     Commit   Cells      Registers  Area (um2)  Setup WNS  Hold WNS
                                                      (ps)       (ps)
 ========  =======  =========  =========  ==========  =========  =========
-mub_host  ad0b120  13,968     3,189      1,910.3     761.9      38.4
-mub_tx    353e408  36,126     6,433      6,903.6     1,193.7    32.3
-mub_fe    353e408  10,138     1,210      1,266.1     1,373.3    17.5
-mub_acq   ad0b120  63,239     15,707     14,733.6    1,008.9    18.9
-mub_cir   353e408  41,906     8,123      12,314.7    1,428.9    7.8
-mub_fp    97aa6cc  49,929     8,879      7,118.9     1,319.6    21.6
-mub_rake  ad0b120  110,552    23,532     17,458.9    107.7      31.3
-mub_rx    e3fdda0  16,618     4,283      4,645.9     1,511.2    -0.1
-mub_sts   e3fdda0  93,165     11,087     11,807.4    946.0      19.3
-mub_aoa   ad0b120  11,519     1,074      1,406.8     825.6      37.8
-mub_top   97aa6cc  433,885    83,346     78,585.0    713.5      17.5
+mub_host  fcbba00  13,968     3,189      1,910.3     761.9      38.4
+mub_tx    fcbba00  36,397     6,433      6,928.8     1,160.6    32.3
+mub_fe    fcbba00  10,318     1,210      1,290.3     1,389.2    17.5
+mub_acq   fcbba00  63,477     15,707     14,748.7    1,031.1    19.7
+mub_cir   fcbba00  43,669     8,358      12,544.2    1,432.1    7.8
+mub_fp    fcbba00  50,065     8,898      7,137.9     1,272.8    21.6
+mub_rake  fcbba00  110,552    23,532     17,458.9    107.7      31.3
+mub_rx    fcbba00  16,869     4,283      4,641.4     1,478.0    -0.1
+mub_sts   fcbba00  93,165     11,087     11,807.4    946.0      19.3
+mub_aoa   fcbba00  11,519     1,074      1,406.8     825.6      37.8
+mub_top   fcbba00  440,404    83,599     79,161.3    714.4      17.5
 ========  =======  =========  =========  ==========  =========  =========
 
 The area includes the 66 macros of mub_top. The timer's setup slack of
-mub_top on the same netlist is 767.6 ps. On commit e3fdda0, before this
-RTL's changes to the host, acquisition, rake, first-path and
-angle-of-arrival units, the same run gave 433,698 cells, 83,160
-registers and 78,481.9 um2, with 724.5 ps of setup slack. The 186
-registers added since then are within 3 of the growth of those five
-units alone (mub_rake 159, mub_fp 19, mub_host 4, mub_acq 1, mub_aoa 0
-against their e3fdda0 or 353e408 rows).
+mub_top on the same netlist is 768.6 ps. mub_host, mub_rake, mub_sts and
+mub_aoa gave the figures of their earlier runs (commits ad0b120 and
+e3fdda0) to the digit.
 
-On commit ad0b120, whose RTL differs from the present one only in the
-threshold floor of mub_fp, the same run gave 455,651 cells, 83,348
-registers and 80,985.9 um2, with 569.1 ps of setup slack, and a second run
-there gave the same netlist figures. mub_top holds 21,766 fewer cells on
-97aa6cc than on ad0b120, 2 of them registers. Most of the others are in
-the mapping of adders, with 10,039 more full-adder cells (FAx1) and
-19,769 fewer XOR2x2, XNOR2x2 and MAJx2 cells on 97aa6cc, and the
-remainder is spread over other logic cells. mub_fp alone holds 248 more
-cells on 97aa6cc than on ad0b120. The netlist does not keep the hierarchy
-of its logic cells, so the changed adders were not assigned to a unit,
-and why a difference of two registers in mub_fp moves them was not
-traced. On commit 9ca036b, before the
-angle-of-arrival unit, mub_top held 398,617 cells. mub_tx holds a second
-AES core and chip generator of its own, so mub_top holds two of each. The
-worst setup paths of mub_top are given in the following table.
+On commit 97aa6cc the same run of make synth gave 433,885 cells, 83,346
+registers and 78,585.0 um2, with 713.5 ps of setup slack (767.6 ps in the
+timer) and 17.5 ps of hold slack. Its RTL differs from the present one in
+the acquisition control of mub_acq, the spread of the noise bins in
+mub_cir and in the estimate record of the package, and the graded
+threshold floor of mub_fp. mub_top holds 6,519 more cells on fcbba00, 253
+of them registers, which are those of mub_cir (235) and mub_fp (18) by
+their names in the netlist. make synth-UNIT on an export of 97aa6cc gave
+41,874 cells for mub_cir and 63,239 for mub_acq, and the row of mub_fp on
+that commit was 49,929 cells. The three units alone therefore grow by
+2,169 cells (mub_cir 1,795, mub_acq 238 and mub_fp 136), and 4,350 cells
+of the growth of mub_top are not explained by them. The netlist does not
+keep the hierarchy of its logic cells, so these cells were not assigned to
+a unit. Most of the difference is in the mapping of adders, with 1,819
+fewer full-adder cells (FAx1) and 3,976 more AO32x1, 1,431 more AO332x1,
+1,058 more OR2x2, 1,022 more XOR2x2 and 845 more MAJx2 cells on fcbba00.
+Between commit ad0b120 (455,651 cells) and 97aa6cc mub_top lost 21,766
+cells while mub_fp alone gained 248, a change of the same kind in the
+other direction, with 10,039 more FAx1 cells on 97aa6cc.
+
+mub_rx alone holds 251 more cells than on 97aa6cc (16,618), with the same
+registers. Its RTL differs only in its estimate port, which carries the
+new spread field that mub_rx does not read. mub_tx and mub_fe hold 271 and
+180 more cells than on commit 353e408, where their RTL differed only in
+the configuration port, one bit narrower before the AoA mode. On commit
+9ca036b, before the angle-of-arrival unit, mub_top held 398,617 cells.
+mub_tx holds a second AES core and chip generator of its own, so mub_top
+holds two of each. The worst setup paths of mub_top are given in the
+following table.
 
 =========  =====  =================================  ==========================
 Slack      Cells  Start                              End
 =========  =====  =================================  ==========================
-713.5      13     i_paddr[7]                         o_prdata[30]
-913.7      12     i_tx_tlast                         u_tx.u_fifo.look_r[1][14]
-1,196.9    9      u_acq.u_metric.u_b_delay.g_ram     u_rake.u_store.wr_addr_r[4]
-                  .wr_addr_r[0]
+714.4      11     i_paddr[8]                         o_prdata[24]
+974.0      9      i_tx_tlast                         u_tx.u_fifo.look_r[0][11]
+1,340.8    3      u_acq.u_metric.u_b_delay.g_ram     read address of the macros
+                  .wr_addr_r[2]                      of u_acq.u_metric.u_b_delay
+                                                     and u_acq.u_golay
+                                                     .g_stage[7]
 =========  =====  =================================  ==========================
 
 The first is the APB read path, which passes from the address to the read
 data within one clock and so carries both port budgets. The third is the
 worst path between registers, from a delay-line address counter of mub_acq
-into the write address of the sample store of mub_rake. Synthesis merges
-the counters of several delay lines that count alike from reset, also
-across units, so the counter drives many loads. Its path from bit 2 to the
-read address of the macros of u_acq.u_golay.g_stage[7] and
-u_acq.u_metric.u_b_delay has 1,343.8 ps of slack. It had 1,322.5 ps on
-commit e3fdda0 and 569.1 ps on commit ad0b120, where it was the worst path
-of mub_top. The worst path of a unit alone is in mub_rake, from the input
+to the read address of the macros of two other delay lines. Synthesis
+merges the counters of several delay lines that count alike from reset,
+also across units, so the counter drives many loads. The same path had
+1,340.8 ps on commit 97aa6cc, 1,322.5 ps on commit e3fdda0 and 569.1 ps
+on commit ad0b120, where it was the worst path of mub_top. On 97aa6cc the
+worst path between registers ran from bit 0 of that counter into the
+write address of the sample store of mub_rake (1,196.9 ps), and on
+fcbba00 that path is not among the hundred worst paths between
+registers. The worst path of a unit alone is in mub_rake, from the input
 i_rxhdr into end_blocks_r, with 107.7 ps of slack after the input budget
-of 30% of the period. The worst path of mub_sts alone, on commit e3fdda0,
-is an input-to-output path (946.0 ps), and its worst path between
-registers runs from the pair sums of the second correlator into its energy
+of 30% of the period. The worst path of mub_sts alone is an
+input-to-output path (946.0 ps), and its worst path between registers
+runs from the pair sums of the second correlator into its energy
 (u_corr_other.pair_re_r to u_corr_other.energy_odd_r, 29 cells), with
-1,862.7 ps. The hold slack of -0.1 ps in mub_rx alone (total -3.8 ps) is
+1,862.7 ps. The hold slack of -0.1 ps in mub_rx alone (total -3.5 ps) is
 within the accuracy of a timing without wires and does not appear in
 mub_top or in the layout of mub_rx (Mirabilite-UWB layout and sign-off,
 section 4).
@@ -221,7 +225,7 @@ section 4).
 6 Structural checks
 ===================
 
-The netlist of mub_top on commit 97aa6cc holds no latch and no
+The netlist of mub_top on commit fcbba00 holds no latch and no
 combinational loop, and no array of flops exceeds 4,096 bits. Flop arrays
 are found by instance name, so a large store written as many separately
 named registers would not be found. The largest arrays of flops are given
@@ -243,17 +247,12 @@ u_tx.u_spread.v_re_r, v_im_r                         1,152 each
 =========
 
 The following steps belong to make pnr and are not part of the results
-above. Their results on the same commit are given in Mirabilite-UWB
-layout and sign-off, sections 4 and 6, where the first three were run on
-each unit and the last on the netlist of mub_top.
+above. Their results are given in Mirabilite-UWB layout and sign-off,
+sections 4 and 6. The first three were run on each unit, on the commits
+given there, and the last on the netlist of mub_top of commit fcbba00.
 
 * placement, clock tree synthesis and routing, so no slack includes
   extracted wires or a real clock tree;
 * timing at the fast corner, where hold is signed off;
 * the equivalence check of the netlist against the RTL;
 * simulation of the netlist.
-
-make synth-UNIT was run on the present RTL for mub_fp alone. The other
-rows of section 5 are those of the commits given there, whose RTL of
-each unit and of the package is the present one, apart from the
-configuration port of mub_tx, mub_fe and mub_cir.
