@@ -5,7 +5,7 @@ Mirabilite-UWB layout and sign-off
 1 Flow
 ======
 
-The design synthesizes to about 400,000 cells with 66 register-file
+The design synthesizes to about 440,000 cells with 66 register-file
 macros, which is far past the 40,000 cells that the layout flow takes
 whole. It is therefore laid out unit by unit. Each of the ten units is
 synthesized alone, then placed, given its clock tree and routed on ASAP7
@@ -182,28 +182,34 @@ mub_rake  left edge                         u_store rows 0 to 2
 4 Results by unit
 =================
 
-Every unit is laid out from the present RTL (RTL tree 6a25447, commit
-aef6888 and later) or from an earlier commit whose RTL of that unit and
-of the package is the same, by make pnr-UNIT on a shared machine. Cells
-are the placed standard cells without fill, tap and decap cells, and
-every die is square. The commit of each row is the export that the layout
-read, as follows:
+Every unit is laid out from the present RTL (RTL tree 9fee9b2, commit
+71cf6d9 and later) or from an earlier commit whose RTL of that unit is
+the same, by make pnr-UNIT on a shared machine. Since the earlier commits
+the package has only gained the spread field of the estimate record
+(mub_est_s). Cells are the placed standard cells without fill, tap and
+decap cells, and every die is square. The commit of each row is the
+export that the layout read, as follows:
 
 * mub_fe, mub_rx, mub_tx and mub_sts on commit e3fdda0 (RTL tree
   a8ee440), from 05:01 UTC, each on one core (PNR_CORES=1) and mub_sts on
-  two. The RTL of these units and of the package did not change since.
-* mub_cir on commit b7aeed1 (RTL tree eb14a5f) on two cores. Commit
-  b7aeed1 differs from e3fdda0 in the RTL only by assertion code of
-  mub_aoa that synthesis does not read.
+  two. Of these units only mub_rx carries the estimate record, on an
+  input port whose new spread field it does not read, and its layout was
+  not repeated.
 * mub_host and mub_aoa on commit 58a9663, whose RTL differs from the
-  present one only in mub_rake and mub_fp, one at a time on two cores
-  from 14:48 UTC.
-* mub_acq and mub_rake on commit ad0b120, whose RTL differs from the
-  present one only in mub_fp, with the flow settings of commit 1343d84
-  (the M5 keep-out of section 3 and the cell padding of section 2), side
-  by side from 16:07 UTC, mub_acq on two cores and mub_rake on three.
-* mub_fp on commit 97aa6cc (RTL tree 6a25447) on three cores, with the
-  flow settings of that commit.
+  present one only in mub_rake, mub_acq, mub_cir, mub_fp and the
+  estimate record, one at a time on two cores from 14:48 UTC.
+* mub_rake on commit ad0b120, whose RTL differs from the present one
+  only in mub_acq, mub_cir, mub_fp and the estimate record, with the flow
+  settings of commit 1343d84 (the M5 keep-out of section 3 and the cell
+  padding of section 2), from 16:07 UTC on three cores.
+* mub_acq on commit 7107587 (rtl/acq tree c99bf8e, as on the present
+  commit) on three cores.
+* mub_cir on commit 5e7fa7d (RTL tree a93c799), whose RTL differs from
+  the present one only in mub_fp, on three cores.
+* mub_fp on commit 71cf6d9 (RTL tree 9fee9b2) on three cores.
+
+The flow settings and placement files of commits 7107587, 5e7fa7d and
+71cf6d9 are those of the present commit.
 
 The size and route of each unit are given in the following table.
 
@@ -216,9 +222,9 @@ mub_aoa   58a9663  12,656    0       63.26     0           0      75        2
 mub_host  58a9663  17,002    0       73.11     0           0      82        2
 mub_rx    e3fdda0  21,581    8       109.32    0           0      194       1
 mub_tx    e3fdda0  42,720    8       122.46    0           0      1,112     1
-mub_cir   b7aeed1  60,871    24      180.70    0           0      422       2
-mub_fp    97aa6cc  54,392    0       137.41    0           0      222       3
-mub_acq   ad0b120  73,313    20      224.10    0           0      385       2
+mub_cir   5e7fa7d  54,873    24      180.70    0           0      117       3
+mub_fp    71cf6d9  55,049    0       137.58    0           0      85        3
+mub_acq   7107587  71,969    20      224.10    0           0      101       3
 mub_sts   e3fdda0  100,982   0       175.81    0           0      309       2
 mub_rake  ad0b120  136,016   6       233.34    0           0      1,425     3
 ========  =======  ========  ======  ========  ==========  =====  ========  =====
@@ -236,24 +242,32 @@ mub_aoa   58a9663  799.9     44.0     974.3     15.6     equal         25
 mub_host  58a9663  630.8     30.3     892.2     11.0     equal         10
 mub_rx    e3fdda0  1,409.9   39.0     1,589.9   5.2      equal         22
 mub_tx    e3fdda0  691.4     38.3     1,294.0   7.5      equal         42
-mub_cir   b7aeed1  1,188.3   10.2     1,664.7   2.8      equal         36
-mub_fp    97aa6cc  1,383.9   37.2     1,751.0   6.2      equal         205
-mub_acq   ad0b120  687.0     28.0     1,430.0   5.9      equal         86
+mub_cir   5e7fa7d  1,354.5   33.3     1,735.4   6.0      equal         8
+mub_fp    71cf6d9  1,448.3   38.8     1,774.5   6.5      equal         100
+mub_acq   7107587  556.5     31.9     1,354.4   5.5      equal         18
 mub_sts   e3fdda0  787.0     42.9     977.0     7.5      equal         525
 mub_rake  ad0b120  2.5       16.1     1,107.6   6.7      equal         109
 ========  =======  ========  =======  ========  =======  ============  =========
 
-Every unit meets the requirements of the release: every net is routed
-with no router violation, setup and hold slack from extracted wires is
-positive at both corners, and the routed netlist is equal to the RTL. The
-flow time is the wall time of the layout flow on a machine shared with
-other jobs (a load average of 7 to 24 during these runs), and varies with
-its load. mub_acq and mub_rake routed clean at their first attempt on the
-present RTL, with the settings that their fourth attempts on commit
-b7aeed1 found (section 7.4). An earlier run of mub_acq on commit 58a9663,
-with router seed 2 and no keep-out, also routed clean (setup 704.9 and
-1,431.2 ps, hold 29.5 and 5.6 ps, equal), and is not the row above
-because the keep-out is now set for the unit.
+Every unit meets the requirements of the release: every net is routed with
+no router violation, setup and hold slack from extracted wires is positive
+at both corners, and the routed netlist is equal to the RTL. The flow time
+is the wall time of the layout flow on a machine shared with other jobs (a
+load average of 7 to 24 during the runs up to commit ad0b120), and varies
+with its load. mub_rake routed clean at its first attempt on commit
+ad0b120, and mub_acq, mub_cir and mub_fp at theirs on the commits above,
+with the settings that the fourth attempts of mub_acq and mub_rake on
+commit b7aeed1 found (section 7.4).
+
+On commit ad0b120, before the change of the acquisition control, mub_acq
+had 73,313 placed cells and 687.0 ps of setup slack at the slow corner.
+Its worst setup path at that corner now runs from the input i_smp[54] into
+u_ctrl.state_r[2], with 556.5 ps of slack. mub_cir holds 5,998 fewer
+placed cells than on commit b7aeed1 (60,871), although its netlist from
+synthesis grew by about 1,800 cells with the spread of the noise bins
+(Mirabilite-UWB synthesis and timing, section 5), and its hold slack rose
+from 10.2 and 2.8 ps to 33.3 and 6.0 ps. The cause of that difference was
+not traced.
 
 The worst setup path of mub_rake at the slow corner runs from the input
 i_rxhdr into end_blocks_r, with 2.5 ps of slack (10.4 ps on the RTL of
@@ -311,26 +325,27 @@ control outputs are o_pready, o_pslverr, o_irq, o_tx_tready,
 o_rx_tvalid, o_dac_valid, o_rf_tx_en, o_rf_rx_en, o_gain and o_ant_sel.
 
 The results are given in the following table, measured by make pnr-gate
-on commit 97aa6cc (RTL tree 6a25447, the present RTL) on a shared
+on commit fcbba00 (RTL tree 9fee9b2, the present RTL) on a shared
 machine. The netlist is identical byte for byte to that of make synth on
 the same commit.
 
 =====================================  ===============  =======  ==========
 Check                                  Netlist          Result   Run time
 =====================================  ===============  =======  ==========
-top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   9 s
-                                       433,885 cells
-start from X (pnr-gate-xstart)         the same         passed   4 s
+top_regs, seed 1 (pnr-gate-test)       mub_top,         passed   5 s
+                                       440,404 cells
+start from X (pnr-gate-xstart)         the same         passed   2 s
 =====================================  ===============  =======  ==========
 
 In the start from X, every control output was known from the first clock
 of reset on, held the values of the interface specification in the clock
 in which i_rst_n rose and stayed known through the 64 idle clocks.
 
-The same checks passed on commit ad0b120 on a netlist of 455,651 cells,
-on commit e3fdda0 on one of 433,698 cells, on commit 9ca036b on one of
-398,617 cells, on commit 353e408 on one of 382,504 cells, and on commit
-70d2620, the RTL of release 1.0, on one of 320,343 cells.
+The same checks passed on commit 97aa6cc on a netlist of 433,885 cells, on
+commit ad0b120 on one of 455,651 cells, on commit e3fdda0 on one of
+433,698 cells, on commit 9ca036b on one of 398,617 cells, on commit
+353e408 on one of 382,504 cells, and on commit 70d2620, the RTL of release
+1.0, on one of 320,343 cells.
 
 On commit 5d31259, with the angle-of-arrival registers of mub_host, the
 start from X failed while top_regs passed. o_rf_rx_en became unknown
@@ -344,9 +359,9 @@ pessimism of the cell models rather than from the logic. Since commit
 the check passes.
 
 Both checks were shown to fail on the netlists of release 1.0 and of
-commit 97aa6cc by the deliberate test bugs below, which were not applied
-to the netlists of the commits between them. With o_pslverr tied low in a
-copy of the netlist, a deliberate test bug that is not part of the
+commits 97aa6cc and fcbba00 by the deliberate test bugs below, which were
+not applied to the netlists of the other commits. With o_pslverr tied low
+in a copy of the netlist, a deliberate test bug that is not part of the
 design, top_regs reports eight errors. With no reset clock (the testbench
 parameter RESET_CLOCKS set to 0), the start from X reports every control
 output unknown.
@@ -505,8 +520,8 @@ synthesis closed hold with 23,476 buffers, the repair after global
 routing added 403, and the route ended with no violation. The padding
 applies to mub_rake alone.
 
-7.4 Attempts on the present RTL
--------------------------------
+7.4 Attempts on the RTL of commit e3fdda0
+-----------------------------------------
 
 The attempts at mub_acq and mub_rake on the RTL of commit e3fdda0 are
 given in the following table. Attempt 1 of each unit was made on commit
@@ -610,9 +625,9 @@ The following are open, each with its reason.
 - The setup slack of mub_rake at the slow corner is 2.5 ps, on the path
   from i_rxhdr into end_blocks_r that starts after the input budget of
   30% of the period (section 4).
-- The hold slack at the fast corner is 2.8 to 15.6 ps. In the layout of
-  mub_cir (2.8 ps) it is below the repair margin of 5 ps that is kept for
-  the extracted wires (section 2).
+- The hold slack at the fast corner is 5.2 to 15.6 ps, and under 7 ps in
+  six of the ten units, close to the repair margin of 5 ps that is kept
+  for the extracted wires (section 2).
 - The start from X of section 6 fails on a netlist whose cell models
   carry an unknown through reconverging logic, with no change of logic.
   It failed in this way on commit 5d31259, and a new synthesis result can
@@ -628,11 +643,11 @@ The following steps were not run:
   port budgets of Mirabilite-UWB synthesis and timing, section 3, stand
   in for them;
 * make pnr as one run, as the units were laid out by make pnr-UNIT from
-  exports of commits e3fdda0, b7aeed1, 58a9663, ad0b120 and 97aa6cc, and
-  make pnr-gate was run alone (section 6);
+  exports of commits e3fdda0, 58a9663, ad0b120, 7107587, 5e7fa7d and
+  71cf6d9, and make pnr-gate was run alone (section 6);
 * the layout flow with a second seed on any unit but mub_acq;
-* the deliberate test bugs of section 6 on the netlists between release
-  1.0 and commit 97aa6cc;
+* the deliberate test bugs of section 6 on the netlists after release 1.0
+  other than those of commits 97aa6cc and fcbba00;
 * the platform's KLayout DRC deck and any LVS, so the design rules are
   checked by the router alone;
 * the equivalence of the synthesized netlist of mub_top against the RTL
