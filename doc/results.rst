@@ -79,19 +79,20 @@ Frames after random commits  1,000    1,008 good  80cc7e8  1,008 good  16b4fbf  
 
 On fcbba00 make target-ts, target-ts-multipath and target-ts-offset gave
 the true and reported times of 97aa6cc for every one of their 899
-delivered frames, and the same runs failed. The run logs of the two
-commits match line for line, simulation times and flags included. At -15
-dB per sample the spread of the noise bins opened the gate of the
-first-path floor in every search, so no floor set the threshold (section
-3.4). On 97aa6cc these targets had given the true and reported times of
-80cc7e8. make target-ts passed. make target-ts-multipath met its limit but
-ends with two failed runs, because two of its frames carry a SHORT_EST
-flag (seed 2006, frame 9, and seed 2021, frame 8, section 3.2). make
-target-ts-offset fails, because frame 1 of seed 4008 at 0, 0 ppm left no
-packet, so that pair is scored on 99 frames where 100 are required,
-although every pair's RMS error lies under the limit (section 3.3). The
-three targets were run one at a time with 3 simulations in parallel
-(TARGET_JOBS=3).
+delivered frames, and the same runs failed. The run logs of fcbba00 and
+those of the same targets on an export of 97aa6cc, run on the same day,
+match line for line, simulation times and flags included, apart from the
+folder that the three failed runs print. At -15 dB per sample the spread
+of the noise bins opened the gate of the first-path floor in every search,
+so no floor set the threshold (section 3.4). On 97aa6cc these targets had
+given the true and reported times of 80cc7e8. make target-ts passed. make
+target-ts-multipath met its limit but ends with two failed runs, because
+two of its frames carry a SHORT_EST flag (seed 2006, frame 9, and seed
+2021, frame 8, section 3.2). make target-ts-offset fails, because frame 1
+of seed 4008 at 0, 0 ppm left no packet, so that pair is scored on 99
+frames where 100 are required, although every pair's RMS error lies under
+the limit (section 3.3). The three targets were run one at a time with 3
+simulations in parallel (TARGET_JOBS=3).
 
 On 80cc7e8 every figure of the table came out digit for digit as on the
 commit before it (16b4fbf for the timestamp and reconfiguration rows,
