@@ -111,36 +111,36 @@ known.
 =========
 
 The figures below were measured by ``make coverage`` as part of a CI run
-(.ci/run) from a fresh clone of commit dd61fa3, the present RTL, on 21
+(.ci/run) from a fresh clone of commit 3da54a8, the present RTL, on 22
 December 2026, with eight job slots on an 8-core machine. The first seed
 of every entry of the lists of dv/coverage.mk was run, and every seed of
-an entry with a known issue, 300 runs in all. 297 runs passed and the
+an entry with a known issue, 311 runs in all. 308 runs passed and the
 three runs listed in dv/coverage/known_issues.txt failed as listed
-(section 5). The target took 45 minutes of wall time beside the other CI
-steps and 9,350 processor seconds. On the same data the totals without
-exclusions are 98.8% of lines (6381/6456) and 97.0% of branches
-(2772/2857).
+(section 5). The target took 21 minutes of wall time beside the other CI
+steps and 3,971 processor seconds. On the same data the totals without
+exclusions are 98.8% of lines (6415/6490) and 97.0% of branches
+(2786/2871).
 
 Coverage by unit, after exclusions, is given in the following table.
 
 =========  ================  ========  ================  ==========
 Unit       Lines hit/total   Line %    Branches hit/all  Branch %
 =========  ================  ========  ================  ==========
-acq        906/927           97.7      310/326           95.1
+acq        906/927           97.7      311/327           95.1
 aoa        406/406           100.0     202/202           100.0
-cir        610/610           100.0     202/203           99.5
+cir        632/632           100.0     210/211           99.5
 common     4/4               100.0     2/2               100.0
 fe         425/426           99.8      302/303           99.7
-fp         219/219           100.0     71/71             100.0
+fp         231/231           100.0     76/76             100.0
 host       738/739           99.9      297/298           99.7
 rake       847/862           98.3      345/362           95.3
 rx         731/731           100.0     284/292           97.3
 sts        795/795           100.0     483/483           100.0
 tx         691/695           99.4      265/266           99.6
-Total      6372/6414         99.3      2763/2808         98.4
+Total      6406/6448         99.3      2777/2822         98.4
 =========  ================  ========  ================  ==========
 
-All 159 cover points listed by the entries of these lists were hit.
+All 161 cover points listed by the entries of these lists were hit.
 
 4.1 Lowest file
 ---------------

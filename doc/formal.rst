@@ -112,9 +112,9 @@ from a fresh clone of commit 6f9855d, under a similar load. The aoa figure
 is from one ``make formal-aoa`` run on the commit that added the proof,
 in which ``make formal`` passed as a whole.
 
-In the CI run (.ci/run) of commit dd61fa3, the present RTL, every proof,
+In the CI run (.ci/run) of commit 3da54a8, the present RTL, every proof,
 the structural check rf_pins and the 34 SVA reruns passed, and the formal
-step took 380 s of wall time and 379 processor seconds. Every proof and
+step took 157 s of wall time and 160 processor seconds. Every proof and
 SVA rerun passed also in the CI run of commit 92877fd, whose RTL is that
 of release 1.0, in 219 processor seconds. The
 run times were measured by one ``make formal BUILD=build/formal``,
