@@ -55,12 +55,12 @@ after its candidate window closes and in the clock of a failed
 confirmation (acquisition unit description, section 3). The channel
 estimate gives the spread of its noise bins, and the first-path threshold
 floor of a 64th of the peak is replaced by a floor graded on that spread
-(first-path unit description, section 2.1). The three timestamp targets
-were run on fcbba00 and the other targets were not. The BER rows give the
-Eb/N0 that the RTL needs at a BER of 1e-3 beyond the floating-point
-receiver's, both decoding the same frames (section 4). The row at fixed
-clock offsets gives the largest of the three pairs' RMS errors (section
-3.3).
+(first-path unit description, section 2.1). Every target of the table was
+run on fcbba00, and so were make target-sts and target-aoa. The BER rows
+give the Eb/N0 that the RTL needs at a BER of 1e-3 beyond the
+floating-point receiver's, both decoding the same frames (section 4). The
+row at fixed clock offsets gives the largest of the three pairs' RMS
+errors (section 3.3).
 
 ===========================  =======  ==========  =======  ==========  =======  ===================  ======  ===
 Target                       Limit    Measured    Commit   Earlier     Earlier  Make target          Frames  Met
@@ -69,12 +69,12 @@ Target                       Limit    Measured    Commit   Earlier     Earlier  
 Timestamp RMS, one path      100 ps   47.1 ps     fcbba00  47.1 ps     97aa6cc  target-ts            300     yes
 Timestamp p95, multipath     300 ps   206.0 ps    fcbba00  206.0 ps    97aa6cc  target-ts-multipath  300     yes
 Timestamp RMS, fixed ppm     100 ps   52.1 ps     fcbba00  52.1 ps     97aa6cc  target-ts-offset     299     no
-BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB     80cc7e8  0.05 dB     2f53331  target-ber           288     yes
-BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB     80cc7e8  0.08 dB     2f53331  target-ber           288     yes
-BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB     80cc7e8  0.14 dB     2f53331  target-ber-offset    128     yes
-BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB     80cc7e8  0.17 dB     2f53331  target-ber-offset    160     yes
-BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB     80cc7e8  0.14 dB     2f53331  target-ber-offset    128     yes
-Frames after random commits  1,000    1,008 good  80cc7e8  1,008 good  16b4fbf  target-reconfig      1,008   yes
+BER 1e-3, QPSK, RTL loss     0.5 dB   0.05 dB     fcbba00  0.05 dB     80cc7e8  target-ber           288     yes
+BER 1e-3, 16-QAM, RTL loss   0.5 dB   0.08 dB     fcbba00  0.08 dB     80cc7e8  target-ber           288     yes
+BER QPSK, A +20, B -20 ppm   0.5 dB   0.14 dB     fcbba00  0.14 dB     80cc7e8  target-ber-offset    128     yes
+BER 16-QAM, A +20, B -20     0.5 dB   0.17 dB     fcbba00  0.17 dB     80cc7e8  target-ber-offset    160     yes
+BER QPSK, A -20, B +20 ppm   0.5 dB   0.14 dB     fcbba00  0.14 dB     80cc7e8  target-ber-offset    128     yes
+Frames after random commits  1,000    1,008 good  fcbba00  1,008 good  80cc7e8  target-reconfig      1,008   yes
 ===========================  =======  ==========  =======  ==========  =======  ===================  ======  ===
 
 On fcbba00 make target-ts, target-ts-multipath and target-ts-offset gave
@@ -94,6 +94,18 @@ frames where 100 are required, although every pair's RMS error lies under
 the limit (section 3.3). The three targets were run one at a time with 3
 simulations in parallel (TARGET_JOBS=3).
 
+On fcbba00 make target-ber and target-ber-offset passed, and the RTL made
+the bit errors of 80cc7e8 at every one of their 25 points, so every BER
+row and its interval is that of 80cc7e8 (sections 4.3 and 4.4). The float
+receiver's counts were those of the earlier commits. make target-reconfig
+passed with 1,008 good frames, 151 good re-arms and 211 timed commits
+inside a frame, as on 80cc7e8 (section 7.2). make target-sts and
+target-aoa passed and gave every figure of 80cc7e8 in sections 6 and 8.
+The acquisition change of fcbba00 therefore moved no figure of these five
+targets. They were compared with 80cc7e8 by these figures and counts, and
+not frame by frame, because the per-frame results of 80cc7e8 were not
+kept.
+
 On 80cc7e8 every figure of the table came out digit for digit as on the
 commit before it (16b4fbf for the timestamp and reconfiguration rows,
 2f53331 for the BER rows), and so did the STS and angle-of-arrival figures
@@ -107,10 +119,11 @@ target-ber-offset and target-reconfig passed, and make target-ts-multipath
 and target-ts-offset failed on the runs that failed on 8d8f56f and
 16b4fbf.
 
-The runs on fcbba00 were made on 2026-12-22 and those on 80cc7e8 on
-2026-12-21, one make target at a time, with 3 simulations in parallel
-(TARGET_JOBS=3, BER_JOBS=3, RECONFIG_JOBS=3, AOA_JOBS=3) on a machine
-shared with other runs. They are given in the following table.
+The runs on fcbba00 were made on 2026-12-22, one make target at a time,
+on a machine shared with other runs. The timestamp targets ran 3
+simulations in parallel and the others 2 (TARGET_JOBS=2, BER_JOBS=2,
+RECONFIG_JOBS=2, AOA_JOBS=2). They are given in the following table. The
+runs on 80cc7e8 are dated in sections 4 and 6 to 8.
 
 ===================  =======  ==============  =========  ===========  ==========================
 Make target          Commit   UTC             Wall time  Runs passed  Runs failed
@@ -120,19 +133,17 @@ target-ts-multipath  fcbba00  00:18 to 00:20  1.9 min    28 of 30     seeds 2006
                                                                       SHORT_EST
 target-ts-offset     fcbba00  00:20 to 00:22  2.0 min    29 of 30     seed 4008 at 0, 0 ppm,
                                                                       no packet for frame 1
-target-reconfig      80cc7e8  15:10 to 15:19  9.2 min    12 of 12     none
-target-ber-offset    80cc7e8  15:19 to 15:45  25.8 min   52 of 52     none
-target-ber           80cc7e8  15:45 to 16:21  36.1 min   72 of 72     none
-target-sts           80cc7e8  16:21 to 16:32  10.4 min   70 of 70     none
-target-aoa           80cc7e8  16:32 to 16:37  5.0 min    32 of 32     none
+target-reconfig      fcbba00  00:36 to 00:42  5.2 min    12 of 12     none
+target-sts           fcbba00  00:42 to 00:45  3.4 min    70 of 70     none
+target-aoa           fcbba00  00:45 to 00:49  3.6 min    32 of 32     none
+target-ber-offset    fcbba00  00:49 to 01:05  16.1 min   52 of 52     none
+target-ber           fcbba00  01:05 to 01:19  14.3 min   72 of 72     none
 ===================  =======  ==============  =========  ===========  ==========================
 
-make target-ber, target-ber-offset, target-reconfig, target-sts and
-target-aoa were run on neither 97aa6cc nor fcbba00, so sections 4, 6, 7
-and 8 give the figures of 80cc7e8, and the effect of the acquisition
-change of fcbba00 on them was not measured. make target-rate5,
-target-rate5-fe and target-rate5-model were run on none of these commits,
-so section 5 gives the figures of commits 2f53331 and e2d3fb5.
+make target-rate5, target-rate5-fe and target-rate5-model were run on
+none of the commits 80cc7e8, 97aa6cc and fcbba00, so section 5 gives the
+figures of commits 2f53331 and e2d3fb5, and the effect of the later RTL
+changes on them was not measured.
 
 The timestamp figures of 8d8f56f were measured on 2026-12-21 from 03:04 to
 03:12 UTC on a clone of commit 7763009, whose rtl/ tree (09b3a35) is that
@@ -544,18 +555,21 @@ and the unwrapped carrier within 2e-5 radian per sample.
 4.3 Results
 -----------
 
-The run of make target-ber on commit 80cc7e8 was made on 2026-12-21 from
-15:45 to 16:21 UTC, with 3 simulations and then 3 float decodes in
-parallel on a machine shared with other runs. All 72 runs passed, and
-every frame of both receivers was delivered with a good header. The
-amplifier gain was still from the first estimate pair to the end of every
-frame. The points are given in the following table, with the RTL errors of
-commit 2f53331 (rtl tree 56aa810, whose rake takes its pilot sum from
-pilots 4, 8 and 12, rake unit description, section 5.1, run from 22:51 to
-23:26 UTC) and of the frozen RTL (commit 70d2620, rtl tree 5dbc5c1, run
-from 20:09 to 20:41 UTC) for comparison. The float receiver's counts were
-the same on the three commits at every point. The last column is the float
-receiver on the same samples with the noise raised by 0.5 dB.
+The run of make target-ber on the present RTL (commit fcbba00) was made on
+2026-12-22 from 01:05 to 01:19 UTC, with 2 simulations and then 2 float
+decodes in parallel on a machine shared with other runs. All 72 runs
+passed, and every frame of both receivers was delivered with a good
+header. The amplifier gain was still from the first estimate pair to the
+end of every frame. The run on commit 80cc7e8, made on 2026-12-21 from
+15:45 to 16:21 UTC with 3 simulations in parallel, gave the same RTL
+errors at every point. The points are given in the following table, with
+the RTL errors of commit 2f53331 (rtl tree 56aa810, whose rake takes its
+pilot sum from pilots 4, 8 and 12, rake unit description, section 5.1,
+run from 22:51 to 23:26 UTC) and of the frozen RTL (commit 70d2620, rtl
+tree 5dbc5c1, run from 20:09 to 20:41 UTC) for comparison. The float
+receiver's counts were the same on the four commits at every point. The
+last column is the float receiver on the same samples with the noise
+raised by 0.5 dB.
 
 =======  ======  ======  ========  ========  ========  ======  ========  ==============
 Mapping  Eb/N0   RTL     RTL BER   RTL       RTL       Float   Float     Float errors,
@@ -587,8 +601,8 @@ QPSK     8.26 dB   8.32 dB   +0.05 dB    +0.03 to +0.08 dB    +0.05 dB    yes
 16-QAM   12.53 dB  12.62 dB  +0.08 dB    +0.06 to +0.12 dB    +0.08 dB    yes
 =======  ========  ========  ==========  ===================  ==========  ===
 
-On 80cc7e8 the RTL made exactly the bit errors of 2f53331 at all 12
-points, so no figure moved. The bit errors of the two commits were
+On fcbba00 and on 80cc7e8 the RTL made exactly the bit errors of 2f53331
+at all 12 points, so no figure moved. The bit errors of these commits were
 compared per point, not frame by frame. Both mappings meet the target, and
 at every point the RTL also made fewer bit errors than the float receiver
 with the noise raised by 0.5 dB. On the frozen RTL the losses were +0.01
@@ -626,18 +640,20 @@ Scoring                   dv/scripts/ber_compare.py --conditions
                           qpsk:20:-20,16qam:20:-20,qpsk:-20:20
 ========================  =================================================
 
-The run of make target-ber-offset on commit 80cc7e8 was made on 2026-12-21
-from 15:19 to 15:45 UTC, with 3 simulations and then 3 float decodes in
-parallel on a machine shared with other runs. All 52 runs passed, every
-frame of both receivers was delivered with a good header, and the
-amplifier gain was still from the first estimate pair to the end of every
-frame. The float receiver found the drift between the devices within 0.1
-ppm of 40 ppm on every frame. The points are given in the following table,
-with the RTL errors of commit 2f53331 (rtl tree 56aa810, run from 23:26 to
-23:55 UTC) and of the frozen RTL (commit 70d2620, rtl tree 5dbc5c1, run
-from 20:00 to 20:44 UTC) for comparison. The float receiver's counts were
-the same on the three commits at every point. The last column is the float
-receiver on the same samples with the noise raised by 0.5 dB.
+The run of make target-ber-offset on the present RTL (commit fcbba00) was
+made on 2026-12-22 from 00:49 to 01:05 UTC, with 2 simulations and then 2
+float decodes in parallel on a machine shared with other runs. All 52 runs
+passed, every frame of both receivers was delivered with a good header,
+and the amplifier gain was still from the first estimate pair to the end
+of every frame. The float receiver found the drift between the devices
+within 0.1 ppm of 40 ppm on every frame. The run on commit 80cc7e8, made
+on 2026-12-21 from 15:19 to 15:45 UTC with 3 simulations in parallel, gave
+the same RTL errors at every point. The points are given in the following
+table, with the RTL errors of commit 2f53331 (rtl tree 56aa810, run from
+23:26 to 23:55 UTC) and of the frozen RTL (commit 70d2620, rtl tree
+5dbc5c1, run from 20:00 to 20:44 UTC) for comparison. The float receiver's
+counts were the same on the four commits at every point. The last column
+is the float receiver on the same samples with the noise raised by 0.5 dB.
 
 =======  =======  ======  ======  ========  ========  ========  ======  ========  ==============
 A, B     Mapping  Eb/N0   RTL     RTL BER   RTL       RTL       Float   Float     Float errors,
@@ -672,16 +688,16 @@ A, B     Mapping  Float     RTL       RTL loss    5 to 95 % interval   RTL loss,
 =======  =======  ========  ========  ==========  ===================  ==========  ===
 
 All three rows meet the target, and at every point the RTL made fewer bit
-errors than the float receiver with the noise raised by 0.5 dB. On
-80cc7e8 the RTL made exactly the bit errors of 2f53331 at all 13 points,
-so no figure moved. The bit errors of the two commits were compared per
-point, not frame by frame. On the frozen RTL the losses were +0.09, +0.10
-and +0.08 dB. The three-pilot sum of 2f53331 raised the RTL's errors at
-every point, by 1 to 11 %, and the losses by 0.05 to 0.07 dB. The float
+errors than the float receiver with the noise raised by 0.5 dB. On fcbba00
+and on 80cc7e8 the RTL made exactly the bit errors of 2f53331 at all 13
+points, so no figure moved. The bit errors of these commits were compared
+per point, not frame by frame. On the frozen RTL the losses were +0.09,
++0.10 and +0.08 dB. The three-pilot sum of 2f53331 raised the RTL's errors
+at every point, by 1 to 11 %, and the losses by 0.05 to 0.07 dB. The float
 receiver's crossings lie within 0.15 dB of its 0 ppm crossings of section
 4.3, so its drift tracking costs it no measurable loss. 416 frames were
-decoded by each receiver, 32 per point, which puts 200 to 1,000 bit
-errors into the points around 1e-3.
+decoded by each receiver, 32 per point, which puts 200 to 1,000 bit errors
+into the points around 1e-3.
 
 4.5 Short runs
 --------------
@@ -920,10 +936,12 @@ lies more than one sample ahead of or behind the true time.
 
 The points were measured on commit 4505a55, whose correlator takes the
 energy reference as the larger parity sum of the STS unit description,
-section 4.1, and again on commit 80cc7e8, on 2026-12-21 from 16:21 to
-16:32 UTC with three simulations at a time, each with 10 runs of 10 frames
-on seeds 3001 to 3610. Both commits gave every figure of the following
-table, digit for digit, so none moved. STS_DIFF is given in 1/64 sample
+section 4.1, again on commit 80cc7e8, on 2026-12-21 from 16:21 to 16:32
+UTC with three simulations at a time, and on the present RTL of commit
+fcbba00, on 2026-12-22 from 00:42 to 00:45 UTC with two simulations at a
+time. Each point is 10 runs of 10 frames on seeds 3001 to 3610. The three
+commits gave every figure of the following table, digit for digit, so
+none moved. STS_DIFF is given in 1/64 sample
 (15.65 ps) over the frames with an STS path, and p95 is the 95th
 percentile of its magnitude. The requirements set no target for these
 figures.
@@ -954,12 +972,16 @@ segment and -15 dB the first path's lag power lies near the threshold of
 In the eleventh frame (seed 3204) the STS path was 29 units and the RX
 timestamp 10 units from the true time, and their difference of 39 units
 passed STS_TOL. Every frame was delivered, and make target-sts reported no
-failed run on either commit. The measurement took about 7 minutes on
-4505a55 and 10.4 minutes on 80cc7e8 on a machine shared with other runs.
-On 80cc7e8 one of the failed frames of that point (seed 3206, frame 0)
-also carried SHORT_EST, which tb_sts_targets does not count as an error.
-The flags of the run on 4505a55 were not recorded here, so this frame is
-not compared.
+failed run on any of the three commits. The measurement took about 7
+minutes on 4505a55, 10.4 minutes on 80cc7e8 and 3.4 minutes on fcbba00 on
+a machine shared with other runs. On 80cc7e8 and fcbba00 one of the
+failed frames of that point (seed 3206, frame 0) also carried SHORT_EST,
+which tb_sts_targets does not count as an error. The flags of the run on
+4505a55 were not recorded here, so this frame is not compared. The frames
+named in this section and the ranges of STS_DIFF above were read again
+from the 700 result lines of fcbba00 and are the same there. The result
+lines of the earlier commits were not kept, so the commits were compared
+by these figures and not line by line.
 
 The same points were measured before the energy reference changed, on
 commits 82f29f1 and d527e7e, with the energy at lag zero. They gave the
@@ -1012,27 +1034,31 @@ Clock offsets             A +10 ppm, B -10 ppm
 7.2 Results
 -----------
 
-The run on commit 80cc7e8 was made on 2026-12-21 from 15:10 to 15:19 UTC,
-with 3 simulations in parallel on a machine shared with other runs, and
-took 551 s. All 12 runs passed. The results are given in the following
-table, with those of commit 8d8f56f (run from 03:12 to 03:18 UTC, 348 s,
-the same figures on 16b4fbf) and of the release RTL (commit 70d2620),
-where the count of commits inside a frame was not recorded.
+The run on the present RTL (commit fcbba00) was made on 2026-12-22 from
+00:36 to 00:42 UTC, with 2 simulations in parallel on a machine shared
+with other runs, and took 314 s. All 12 runs passed. The results are
+given in the following table, with those of commit 80cc7e8 (run on
+2026-12-21 from 15:10 to 15:19 UTC, 551 s), of commit 8d8f56f (run from
+03:12 to 03:18 UTC, 348 s, the same figures on 16b4fbf) and of the
+release RTL (commit 70d2620), where the count of commits inside a frame
+was not recorded.
 
-==========================================  ===========  ===========  ===========
-Figure                                      70d2620      8d8f56f      80cc7e8
-==========================================  ===========  ===========  ===========
-Frames delivered good                       1,008        1,008        1,008
-Delayed starts on their programmed sample   1,008        1,008        1,008
-Frames after an abort, received good        151 of 151   151 of 151   151 of 151
-Timed commits due inside a frame            -            211          211
-Frames that mixed generations               0            0            0
-==========================================  ===========  ===========  ===========
+==========================================  ===========  ===========  ===========  ===========
+Figure                                      70d2620      8d8f56f      80cc7e8      fcbba00
+==========================================  ===========  ===========  ===========  ===========
+Frames delivered good                       1,008        1,008        1,008        1,008
+Delayed starts on their programmed sample   1,008        1,008        1,008        1,008
+Frames after an abort, received good        151 of 151   151 of 151   151 of 151   151 of 151
+Timed commits due inside a frame            -            211          211          211
+Frames that mixed generations               0            0            0            0
+==========================================  ===========  ===========  ===========  ===========
 
-On 80cc7e8, as on 8d8f56f, every frame was delivered with flags 0 and its
-payload intact, each frame that arrived at the re-arm limit after an
-abort was received, and the testbench counted no generation or
-commit-rule error. No figure moved.
+On fcbba00, as on 80cc7e8 and 8d8f56f, every frame was delivered with
+flags 0 and its payload intact, each frame that arrived at the re-arm
+limit after an abort was received, and the testbench counted no
+generation or commit-rule error. No figure moved. The run logs of 80cc7e8
+were not kept, so the two commits were compared by these counts and not
+frame by frame.
 
 8 Angle of arrival
 ==================
@@ -1081,10 +1107,13 @@ byte for byte. Commit 80cc7e8 was measured on 2026-12-21 from 16:32 to
 32 runs passed, the runs wrote 1,088 lines of results, and every figure of
 the following table and the calibration runs' frame counts, COHERENCE and
 MEAN errors below came out as on 3e29f87, digit for digit, so none moved.
-The lines of the two commits were not compared byte for byte. The results
-are given in the following table, with every error in degrees. p95 is the
-95th percentile of the angle error's magnitude. The requirements set no
-target for these figures.
+The present RTL (commit fcbba00) was measured on 2026-12-22 from 00:45 to
+00:49 UTC, 3.6 minutes with two simulations at a time (AOA_JOBS=2). All 32
+runs passed, the runs wrote 1,088 lines of results, and every figure came
+out as on 80cc7e8 and 3e29f87. Its lines were not compared byte for byte
+with those of the earlier commits. The results are given in the following
+table, with every error in degrees. p95 is the 95th percentile of the
+angle error's magnitude. The requirements set no target for these figures.
 
 ======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
 SNR     N_seg  Port  Frames  Invalid  Mean   RMS   p95   Max   PDoA mean  PDoA RMS
@@ -1149,7 +1178,8 @@ The following are open for the measured targets.
   comes from the front end's 8-bit output after derotation
   (target-rate5-fe, section 5.3). The float receiver's failures come from
   the converter chain, mostly the ADC, and no transmit scale or amplifier
-  gain tried in the model removes them.
+  gain tried in the model removes them. The rate code 5 targets were not
+  run on the present RTL (section 2).
 * The air interface specification, section 11, gives one failed frame in
   450 for the DAC alone at rate code 5, where the model measures about one
   in 1,800 for the DAC alone and about one in 150 for the whole converter
@@ -1160,8 +1190,8 @@ The following are open for the measured targets.
   draws (section 6.2), so the cause is not settled.
 * With one STS segment at -15 dB per sample, the STS check misses a first
   path 6 dB below the strongest in about one frame in ten, and the frame
-  fails (section 6.2). On commit 80cc7e8 one of these frames also carried
-  SHORT_EST, which tb_sts_targets does not count as an error.
+  fails (section 6.2). On commits 80cc7e8 and fcbba00 one of these frames
+  also carried SHORT_EST, which tb_sts_targets does not count as an error.
 * The full runs of the targets are not part of CI. Their short versions
   in dv/tests/targets.yaml apply the same limits to four frames each (the
   timestamp runs) or three frames each (the BER runs) and run in make
