@@ -101,10 +101,15 @@ receiver's counts were those of the earlier commits. make target-reconfig
 passed with 1,008 good frames, 151 good re-arms and 211 timed commits
 inside a frame, as on 80cc7e8 (section 7.2). make target-sts and
 target-aoa passed and gave every figure of 80cc7e8 in sections 6 and 8.
-The acquisition change of fcbba00 therefore moved no figure of these five
-targets. They were compared with 80cc7e8 by these figures and counts, and
-not frame by frame, because the per-frame results of 80cc7e8 were not
-kept.
+The five targets were run again from 01:20 to 01:55 UTC on an export of
+80cc7e8. Of the testbenches and scripts that they use, only tb_ctrl
+differs between the two commits, and its changes act only in tests that
+the reconfiguration target does not run. Every ADC record, delivered
+payload, result file and run log of the five targets came out the same on
+both commits, byte for byte apart from folder names. The acquisition
+change of fcbba00 therefore changed no frame of these targets. Whether any
+of their acquisition searches met the two cases that the change acts on
+was not recorded, so they may not exercise it.
 
 On 80cc7e8 every figure of the table came out digit for digit as on the
 commit before it (16b4fbf for the timestamp and reconfiguration rows,
@@ -602,7 +607,11 @@ QPSK     8.26 dB   8.32 dB   +0.05 dB    +0.03 to +0.08 dB    +0.05 dB    yes
 =======  ========  ========  ==========  ===================  ==========  ===
 
 On fcbba00 and on 80cc7e8 the RTL made exactly the bit errors of 2f53331
-at all 12 points, so no figure moved. The bit errors of these commits were
+at all 12 points, so no figure moved. make target-ber was run again on an
+export of 80cc7e8 on 2026-12-22 from 01:42 to 01:55 UTC. Its 576 ADC
+records, delivered payloads, frames.csv and float.csv files and run logs
+are those of fcbba00, byte for byte apart from folder names, so the two
+commits received every frame alike. The bit errors of 2f53331 were
 compared per point, not frame by frame. Both mappings meet the target, and
 at every point the RTL also made fewer bit errors than the float receiver
 with the noise raised by 0.5 dB. On the frozen RTL the losses were +0.01
@@ -690,14 +699,18 @@ A, B     Mapping  Float     RTL       RTL loss    5 to 95 % interval   RTL loss,
 All three rows meet the target, and at every point the RTL made fewer bit
 errors than the float receiver with the noise raised by 0.5 dB. On fcbba00
 and on 80cc7e8 the RTL made exactly the bit errors of 2f53331 at all 13
-points, so no figure moved. The bit errors of these commits were compared
-per point, not frame by frame. On the frozen RTL the losses were +0.09,
-+0.10 and +0.08 dB. The three-pilot sum of 2f53331 raised the RTL's errors
-at every point, by 1 to 11 %, and the losses by 0.05 to 0.07 dB. The float
-receiver's crossings lie within 0.15 dB of its 0 ppm crossings of section
-4.3, so its drift tracking costs it no measurable loss. 416 frames were
-decoded by each receiver, 32 per point, which puts 200 to 1,000 bit errors
-into the points around 1e-3.
+points, so no figure moved. make target-ber-offset was run again on an
+export of 80cc7e8 on 2026-12-22 from 01:32 to 01:42 UTC. Its 416 ADC
+records, delivered payloads, frames.csv and float.csv files and run logs
+are those of fcbba00, byte for byte apart from folder names, so the two
+commits received every frame alike. The bit errors of 2f53331 were
+compared per point, not frame by frame. On the frozen RTL the losses were
++0.09, +0.10 and +0.08 dB. The three-pilot sum of 2f53331 raised the RTL's
+errors at every point, by 1 to 11 %, and the losses by 0.05 to 0.07 dB.
+The float receiver's crossings lie within 0.15 dB of its 0 ppm crossings
+of section 4.3, so its drift tracking costs it no measurable loss. 416
+frames were decoded by each receiver, 32 per point, which puts 200 to
+1,000 bit errors into the points around 1e-3.
 
 4.5 Short runs
 --------------
@@ -974,14 +987,13 @@ timestamp 10 units from the true time, and their difference of 39 units
 passed STS_TOL. Every frame was delivered, and make target-sts reported no
 failed run on any of the three commits. The measurement took about 7
 minutes on 4505a55, 10.4 minutes on 80cc7e8 and 3.4 minutes on fcbba00 on
-a machine shared with other runs. On 80cc7e8 and fcbba00 one of the
-failed frames of that point (seed 3206, frame 0) also carried SHORT_EST,
-which tb_sts_targets does not count as an error. The flags of the run on
-4505a55 were not recorded here, so this frame is not compared. The frames
-named in this section and the ranges of STS_DIFF above were read again
-from the 700 result lines of fcbba00 and are the same there. The result
-lines of the earlier commits were not kept, so the commits were compared
-by these figures and not line by line.
+a machine shared with other runs. On 80cc7e8 and fcbba00 one of the failed
+frames of that point (seed 3206, frame 0) also carried SHORT_EST, which
+tb_sts_targets does not count as an error. The flags of the run on 4505a55
+were not recorded here, so this frame is not compared. To compare frame by
+frame, make target-sts was run again on an export of 80cc7e8 on 2026-12-22
+from 01:25 to 01:28 UTC. Its 700 result lines and its run logs are those
+of fcbba00, byte for byte apart from folder names.
 
 The same points were measured before the energy reference changed, on
 commits 82f29f1 and d527e7e, with the energy at lag zero. They gave the
@@ -1055,10 +1067,11 @@ Frames that mixed generations               0            0            0         
 
 On fcbba00, as on 80cc7e8 and 8d8f56f, every frame was delivered with
 flags 0 and its payload intact, each frame that arrived at the re-arm
-limit after an abort was received, and the testbench counted no
-generation or commit-rule error. No figure moved. The run logs of 80cc7e8
-were not kept, so the two commits were compared by these counts and not
-frame by frame.
+limit after an abort was received, and the testbench counted no generation
+or commit-rule error. No figure moved. make target-reconfig was run again
+on an export of 80cc7e8 on 2026-12-22 from 01:20 to 01:25 UTC, and its run
+logs, which give the simulation time and estimate of every frame, match
+those of fcbba00 line for line apart from folder names.
 
 8 Angle of arrival
 ==================
@@ -1110,10 +1123,12 @@ MEAN errors below came out as on 3e29f87, digit for digit, so none moved.
 The present RTL (commit fcbba00) was measured on 2026-12-22 from 00:45 to
 00:49 UTC, 3.6 minutes with two simulations at a time (AOA_JOBS=2). All 32
 runs passed, the runs wrote 1,088 lines of results, and every figure came
-out as on 80cc7e8 and 3e29f87. Its lines were not compared byte for byte
-with those of the earlier commits. The results are given in the following
-table, with every error in degrees. p95 is the 95th percentile of the
-angle error's magnitude. The requirements set no target for these figures.
+out as on 80cc7e8 and 3e29f87. make target-aoa was run again on an export
+of 80cc7e8 on 2026-12-22 from 01:28 to 01:32 UTC, and its 1,088 lines and
+run logs are those of fcbba00, byte for byte apart from folder names. The
+results are given in the following table, with every error in degrees. p95
+is the 95th percentile of the angle error's magnitude. The requirements
+set no target for these figures.
 
 ======  =====  ====  ======  =======  =====  ====  ====  ====  =========  ========
 SNR     N_seg  Port  Frames  Invalid  Mean   RMS   p95   Max   PDoA mean  PDoA RMS
@@ -1163,6 +1178,11 @@ The following are open for the measured targets.
 * The timestamp targets run at -15 dB per sample only, where the spread
   of the noise bins opens the gate of the first-path floor in every
   search, so none of them measures the graded floor (section 3.4).
+* Every target run on fcbba00 gave the frames of the commit it was
+  compared with (97aa6cc for the timestamp targets, 80cc7e8 for the
+  others). Whether any of their acquisition searches met the cases
+  changed on fcbba00 (a detected sample as the candidate window closes or
+  at a failed confirmation) was not recorded (section 2).
 * The first-path spread correction covers a spread of up to 1.5 samples
   with at most one bin step in the estimate (first-path unit
   description, section 5). Frames with more steps, such as N_cir 64 at
